@@ -1,0 +1,1535 @@
+=====================================
+wisent-mbist interface specification
+=====================================
+
+wisent-mbist tests and repairs up to 64 SRAM macros that sit outside the block.
+The macros are grouped into clusters of one shape each. Every cluster has its own
+March controller, its own broadcast spine and collars, and its own IEEE 1500
+wrapper. Software reaches the block through APB4 or through the register-access
+data register of any wrapper, and a tester reaches it through the IEEE 1149.1 TAP
+or through each cluster's wrapper serial port (WSP).
+
+This document specifies what is seen at the ports and in the registers of the Full
+variant (top module ``wm_mbist_full``). It is written so that a testbench and a
+reference model can be built from it alone. Where it differs from the plan of
+record in the block's architecture document, the reason is given in place.
+
+.. contents::
+   :local:
+   :depth: 1
+
+Build parameters
+================
+
+The cluster list is given by packed Verilog-2005 parameter vectors of the top
+module. Cluster ``c`` occupies field ``c`` of each vector.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - parameter
+     - width
+     - meaning
+   * - ``NUM_CLUSTERS``
+     - integer
+     - number of clusters, 1 to 4
+   * - ``CL_SHAPE``
+     - 2 x 4
+     - shape code of each cluster (table below)
+   * - ``CL_MEMS``
+     - 5 x 4
+     - memories in each cluster, 1 to 16
+   * - ``CL_STAGES``
+     - 32 x 4
+     - spine depth of each memory of the cluster, two bits per memory holding
+       the number of register stages minus one (1 to 4 stages)
+   * - ``IDCODE``
+     - 32
+     - value of the TAP IDCODE register
+
+Memories carry a global index in cluster order: cluster 0's memories come first,
+in their order inside the cluster. The global index is 6 bits wide and is the
+index used by weights, results, selection masks and fuse records. Every shape
+must have at least one memory in a build, because the top's port groups are sized
+by the memory count of each shape.
+
+.. list-table:: Shipped builds
+   :header-rows: 1
+
+   * - build
+     - clusters (shape x memories)
+     - spine depths
+   * - default
+     - 0: S72 x 8, 1: S72 x 8, 2: T128 x 16, 3: S32 x 16
+     - memory ``i`` of a 16-memory cluster has ``i/4 + 1`` stages, memory ``i``
+       of an 8-memory cluster has ``i/2 + 1`` stages
+   * - reduced
+     - 0: S72 x 1, 1: T128 x 1, 2: S32 x 1
+     - 2, 4 and 1 stages
+
+Memory shapes
+=============
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - name
+     - words x bits
+     - ports
+     - address bits
+     - physical rows
+     - column mux
+     - spare rows R
+     - spare columns C
+     - ECC
+   * - 0
+     - S72
+     - 2048 x 72
+     - one read/write
+     - 11
+     - 512
+     - 4
+     - 2
+     - 2
+     - SECDED 64+8 in the collar
+   * - 1
+     - T128
+     - 512 x 128
+     - one read, one write
+     - 9
+     - 256
+     - 2
+     - 1
+     - 2
+     - none
+   * - 2
+     - S32
+     - 256 x 32
+     - one read/write
+     - 8
+     - 64
+     - 4
+     - 0
+     - 0
+     - none
+
+The macros have a synchronous port: inputs are sampled at the rising edge of
+``clk``, and read data is valid during the following cycle. A macro's read data
+output holds its last value for as long as the macro (or, for T128, its read
+port) is not enabled. The bit-level readout relies on this hold.
+
+Scramble tables
+---------------
+
+The logical address ``a`` is the value on the macro's address port. It splits
+into a row field ``r`` and a column-select field ``s``. The physical row ``pr``
+follows from ``r``, with a twist on T128. Data bit ``i`` of a word with column
+select ``s`` sits in physical column ``MUX*i + s`` when its class is 0, and in
+column ``MUX*i + (MUX-1-s)`` when its class is 1 (mirrored bit-line pairs).
+
+.. list-table::
+   :header-rows: 1
+
+   * - shape
+     - column select ``s``
+     - row field ``r``
+     - physical row ``pr``
+     - class-1 data bits (class mask)
+   * - S72
+     - ``{a[0], a[1]}``
+     - ``a[10:2]``
+     - ``r``
+     - odd bits, ``72'hAA_AAAA_AAAA_AAAA_AAAA``
+   * - T128
+     - ``a[8]``
+     - ``a[7:0]``
+     - ``{r[7:1], r[0]^r[1]}``
+     - bits with ``i[1] = 1``, ``128'hCCCC_..._CCCC``
+   * - S32
+     - ``a[1:0]``
+     - ``a[7:2]``
+     - ``r``
+     - bits with ``i[2] = 1``, ``32'hF0F0_F0F0``
+
+So the physical column parity of data bit ``i`` is ``s[0] ^ class(i)`` on every
+shape. Composing an address from its fields is the inverse of the table:
+``a = {r, s[0], s[1]}`` on S72, ``a = {s, r}`` on T128 and ``a = {r, s}`` on S32.
+
+Ports of the Full top
+=====================
+
+Clocks, resets and access
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - domain
+     - reset value
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - 
+     - 
+     - memory, BIST and APB clock, 450 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - async
+     - 
+     - core reset, asserted asynchronously, released through a synchronizer
+   * - ``func_rst_n``
+     - out
+     - 1
+     - clk
+     - 0
+     - functional reset for the memories' users, released once power-on repair
+       is complete
+   * - ``tck``
+     - in
+     - 1
+     - 
+     - 
+     - test clock, 50 MHz, also WRCK of every wrapper
+   * - ``trst_n``
+     - in
+     - 1
+     - async
+     - 
+     - TAP reset, also resets every wrapper
+   * - ``tms``, ``tdi``
+     - in
+     - 1
+     - tck
+     - 
+     - TAP inputs, sampled at the rising edge of ``tck``
+   * - ``tdo``
+     - out
+     - 1
+     - tck
+     - 0
+     - TAP output, changes at the falling edge of ``tck``
+   * - ``tdo_en``
+     - out
+     - 1
+     - tck
+     - 0
+     - high while the TAP is in Shift-IR or Shift-DR
+   * - ``wsp_wrstn``
+     - in
+     - NC
+     - async
+     - 
+     - WRSTN of each cluster's wrapper, active low
+   * - ``wsp_selectwir``, ``wsp_shiftwr``, ``wsp_capturewr``, ``wsp_updatewr``,
+       ``wsp_transferdr``, ``wsp_wsi``
+     - in
+     - NC each
+     - tck
+     - 
+     - WSP controls and serial input of each cluster's wrapper
+   * - ``wsp_wso``
+     - out
+     - NC
+     - tck
+     - 0
+     - serial output of each cluster's wrapper
+   * - ``paddr``
+     - in
+     - 12
+     - clk
+     - 
+     - APB byte address
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - clk
+     - 
+     - APB controls
+   * - ``pwdata``
+     - in
+     - 32
+     - clk
+     - 
+     - APB write data
+   * - ``pstrb``
+     - in
+     - 4
+     - clk
+     - 
+     - APB write strobes, must be all ones
+   * - ``pprot``
+     - in
+     - 3
+     - clk
+     - 
+     - ignored
+   * - ``prdata``
+     - out
+     - 32
+     - clk
+     - 0
+     - APB read data, valid with ``pready``
+   * - ``pready``
+     - out
+     - 1
+     - clk
+     - 0
+     - APB ready, low throughout ``rst_n``
+   * - ``pslverr``
+     - out
+     - 1
+     - clk
+     - 0
+     - APB error, valid with ``pready``
+   * - ``irq``
+     - out
+     - 1
+     - clk
+     - 0
+     - level interrupt
+   * - ``test_active``
+     - out
+     - NM
+     - clk
+     - 0
+     - per memory (global index), high while the memory is isolated for test
+       or held by its wrapper
+
+NC is ``NUM_CLUSTERS`` and NM the total number of memories.
+
+eFuse macro
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - reset value
+     - description
+   * - ``efuse_rd``
+     - out
+     - 1
+     - 0
+     - read request, one cycle
+   * - ``efuse_addr``
+     - out
+     - 6
+     - 0
+     - word address of a read (64 words of 32 bits)
+   * - ``efuse_rdata``
+     - in
+     - 32
+     - 
+     - read data, bit ``j`` of word ``w`` is fuse bit ``32*w + j``
+   * - ``efuse_ready``
+     - in
+     - 1
+     - 
+     - one-cycle pulse with valid ``efuse_rdata``
+   * - ``efuse_pgm``
+     - out
+     - 1
+     - 0
+     - program pulse for the bit in ``efuse_bit``
+   * - ``efuse_bit``
+     - out
+     - 11
+     - 0
+     - fuse bit address of a program pulse
+   * - ``efuse_busy``
+     - in
+     - 1
+     - 
+     - high while the macro blows a bit or completes a read
+
+All eFuse signals are in the ``clk`` domain. A read is requested by a one-cycle
+``efuse_rd`` with ``efuse_addr`` while ``efuse_busy`` is low. The macro answers
+with ``efuse_ready`` 1 to 16 cycles later (the testbench model takes 4). A bit is
+programmed by holding ``efuse_pgm`` high with a stable ``efuse_bit`` for the
+programmed pulse length, while ``efuse_busy`` is low at the start. ``efuse_busy``
+rises in the first cycle of the pulse and falls 1 to 4 cycles after the pulse
+ends. A blown bit reads as one and an intact bit as zero.
+
+The fuse controller is not part of the current build. Its outputs hold the reset
+values above, and ``func_rst_n`` follows the synchronized ``rst_n`` (see
+`Power-on repair and func_rst_n`_).
+
+Per-memory port groups
+----------------------
+
+Every shape has one port group, packed over the memories of that shape in
+global index order. ``N72``, ``N128`` and ``N32`` are the memory counts per shape.
+Field ``k`` of a port of width ``N*w`` belongs to the shape's ``k``-th memory.
+Functional ports (prefix ``f``) face the memory's user, macro ports (prefix
+``m``) face the macro. Every port is in the ``clk`` domain.
+
+.. list-table:: S72 (2048 x 72 with SECDED)
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width per memory
+     - description
+   * - ``f72_me``, ``f72_we``
+     - in
+     - 1
+     - functional enable and write enable
+   * - ``f72_addr``
+     - in
+     - 11
+     - functional address
+   * - ``f72_wdata``
+     - in
+     - 64
+     - functional write data, encoded to 72 bits by the collar
+   * - ``f72_rdata``
+     - out
+     - 64
+     - corrected read data, safe value 0
+   * - ``f72_sec``, ``f72_ded``
+     - out
+     - 1
+     - single error corrected, double error detected, safe value 0
+   * - ``m72_me``, ``m72_cken``
+     - out
+     - 1
+     - macro enable and enable of the macro's clock gate
+   * - ``m72_we``
+     - out
+     - 1
+     - macro write enable
+   * - ``m72_addr``
+     - out
+     - 11
+     - macro address
+   * - ``m72_din``
+     - out
+     - 72
+     - macro write data
+   * - ``m72_dout``
+     - in
+     - 72
+     - macro read data
+   * - ``m72_rr_valid``
+     - out
+     - 2
+     - row repair valid, one per spare row
+   * - ``m72_rr_addr``
+     - out
+     - 2 x 9
+     - physical row replaced by each spare row
+   * - ``m72_cr_valid``
+     - out
+     - 2
+     - column repair valid, one per spare column
+   * - ``m72_cr_io``
+     - out
+     - 2 x 7
+     - data bit (I/O) replaced by each spare column
+
+.. list-table:: T128 (512 x 128, one read and one write port)
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width per memory
+     - description
+   * - ``f128_re``, ``f128_raddr``
+     - in
+     - 1, 9
+     - functional read enable and address
+   * - ``f128_rdata``
+     - out
+     - 128
+     - functional read data, safe value 0
+   * - ``f128_we``, ``f128_waddr``, ``f128_wdata``
+     - in
+     - 1, 9, 128
+     - functional write enable, address and data
+   * - ``m128_re``, ``m128_rcken``, ``m128_raddr``
+     - out
+     - 1, 1, 9
+     - read port enable, its clock-gate enable, read address
+   * - ``m128_dout``
+     - in
+     - 128
+     - read port data
+   * - ``m128_we``, ``m128_wcken``, ``m128_waddr``, ``m128_din``
+     - out
+     - 1, 1, 9, 128
+     - write port enable, its clock-gate enable, write address and data
+   * - ``m128_rr_valid``, ``m128_rr_addr``
+     - out
+     - 1, 8
+     - row repair
+   * - ``m128_cr_valid``, ``m128_cr_io``
+     - out
+     - 2, 2 x 7
+     - column repair
+
+.. list-table:: S32 (256 x 32, no spares)
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width per memory
+     - description
+   * - ``f32_me``, ``f32_we``, ``f32_addr``, ``f32_wdata``
+     - in
+     - 1, 1, 8, 32
+     - functional request
+   * - ``f32_rdata``
+     - out
+     - 32
+     - functional read data, safe value 0
+   * - ``m32_me``, ``m32_cken``, ``m32_we``, ``m32_addr``, ``m32_din``
+     - out
+     - 1, 1, 1, 8, 32
+     - macro request
+   * - ``m32_dout``
+     - in
+     - 32
+     - macro read data
+
+Outside test the collar passes every functional request to the macro port in
+the same cycle and returns read data combinationally. ``m*_cken`` equals the
+enable it belongs to. The S72 collar writes ``enc(f72_wdata)`` and returns the
+decoded word. A T128 functional read and write of one address in one cycle reach
+the macro unchanged, and the macro returns the old word (read before write).
+
+The repair ports hold zero in the current build, because the repair chain is not
+built yet. Their meaning for the macro is fixed now so that the memory models can
+carry it: while ``rr_valid[k]`` is high, every access to physical row
+``rr_addr[k]`` uses spare row ``k`` instead (a lower ``k`` wins if two match).
+While ``cr_valid[k]`` is high, data bit ``cr_io[k]`` of every word is stored in
+spare column ``k`` instead. Spare rows have the same columns, sense amplifiers
+and spare columns as the main array, and spare columns share the word lines of
+every row.
+
+Collar isolation
+----------------
+
+A memory is isolated while its collar is enabled for a run (see `Spine op word`_)
+or while its cluster is held by its wrapper (WS_SAFE, WS_CLAMP or WS_INTEST in
+effect). While a memory is isolated:
+
+* ``test_active`` is high,
+* the functional read data and the S72 error flags hold 0,
+* functional requests are dropped,
+* the macro port carries only test operations, or under a wrapper hold the
+  values given in `Wrapper boundary register`_.
+
+SECDED code
+-----------
+
+The S72 collar stores a (72,64) extended Hamming code. Codeword bit ``p`` for
+``p`` from 1 to 71 is Hamming position ``p``. Check bits sit at the positions
+1, 2, 4, 8, 16, 32 and 64, and data bit ``d[j]`` sits at the ``j``-th remaining
+position in ascending order (``d[0]`` at 3, ``d[1]`` at 5, ``d[63]`` at 71). The
+check bit at position ``2^k`` is the XOR of every data position whose bit ``k``
+is set. Bit 0 makes the parity of all 72 bits even.
+
+The decoder forms the syndrome ``syn``, the XOR of the positions of all ones
+among bits 1 to 71, and the overall parity ``par`` of all 72 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``par``
+     - ``syn``
+     - result
+   * - 0
+     - 0
+     - no error
+   * - 1
+     - 0 to 71
+     - single error at position ``syn`` (0 is the parity bit), corrected,
+       ``sec`` high
+   * - 1
+     - 72 to 127
+     - uncorrectable, ``ded`` high, data uncorrected
+   * - 0
+     - not 0
+     - double error, ``ded`` high, data uncorrected
+
+Test access
+===========
+
+TAP
+---
+
+The TAP is an IEEE 1149.1 controller with a 4-bit instruction register.
+Capture-IR loads ``0001``. Test-Logic-Reset (entered by ``trst_n`` or by TMS)
+loads IDCODE and resets the segment-select register. ``tdo`` is driven from a
+flop clocked on the falling edge of ``tck``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - opcode
+     - instruction
+     - data register between TDI and TDO
+   * - ``0001``
+     - IDCODE
+     - 32-bit IDCODE, default ``32'h1574_D001``
+   * - ``1111``
+     - BYPASS
+     - 1-bit bypass, captures 0
+   * - ``0100``
+     - WM_SEGSEL
+     - segment select, NC bits
+   * - ``0101``
+     - WM_WIR
+     - the selected wrappers in series, SelectWIR high
+   * - ``0110``
+     - WM_WDR
+     - the selected wrappers in series, SelectWIR low
+   * - ``0111``
+     - WM_XFR
+     - as WM_WDR, but Capture-DR drives TransferDR instead of CaptureWR
+   * - others
+     - BYPASS
+     - 1-bit bypass
+
+The segment-select register holds one bit per cluster. It resets to ``1``
+(cluster 0 alone), captures its current value and loads at Update-DR. Bit ``c``
+is shifted out ``c``-th.
+
+While the instruction is WM_WIR, WM_WDR or WM_XFR, the TAP owns the wrappers of
+the selected clusters. Their WSP inputs are then taken from the TAP and their
+external WSP inputs are ignored. The selected wrappers are chained from TDI into
+the highest selected cluster, through the lower selected clusters in descending
+order, and out of cluster 0's side to TDO, so the lowest selected cluster's bits
+come out first. With no cluster selected, a 1-bit bypass stands in the path. The
+TAP drives the owned wrappers as follows, each signal being sampled at the rising
+edge of ``tck`` like an external WSP.
+
+.. list-table::
+   :header-rows: 1
+
+   * - WSP signal
+     - WM_WIR
+     - WM_WDR
+     - WM_XFR
+   * - SelectWIR
+     - 1
+     - 0
+     - 0
+   * - ShiftWR
+     - state Shift-DR
+     - state Shift-DR
+     - state Shift-DR
+   * - CaptureWR
+     - state Capture-DR
+     - state Capture-DR
+     - 0
+   * - TransferDR
+     - 0
+     - 0
+     - state Capture-DR
+   * - UpdateWR
+     - state Update-DR
+     - state Update-DR
+     - state Update-DR
+
+A DR scan under WM_XFR that goes Capture-DR, Exit1-DR, Update-DR without
+shifting therefore performs Transfer followed by Update. Preceded by an Update
+under WM_WDR, it gives the Update-Transfer-Update sequence. Ownership changes at
+Update-IR and at a segment-select update. Wrappers that are not owned follow their
+external WSP at all times.
+
+Wrapper
+-------
+
+Every cluster has an IEEE 1500 wrapper clocked by ``tck``, with a 3-bit WIR, a
+1-bit WBY, a WBR segment and the register-access register WDR_REG. The cell
+behaviour follows *Design of NoC Resource Node Wrapper Based on IEEE 1500*,
+section 3.2 (safe value, clamp and the two-bit cell with transfer), and *IEEE 1500
+Wrapper Design of the ALTECC_DECODER IP Core*, section 1.4 (WIR structure).
+
+A wrapper is reset asynchronously while ``wsp_wrstn[c]`` or ``trst_n`` is low.
+Reset loads WS_BYPASS, clears the WBR cells and the INTEST register, and ends any
+pending register access on the ``tck`` side. Test-Logic-Reset of the TAP entered
+through TMS does not reset the wrappers, so an SoC test access mechanism can use
+the external WSPs while the TAP idles.
+
+With SelectWIR high, ShiftWR shifts the WIR, CaptureWR loads the current
+instruction into it, and UpdateWR makes the shifted value the current
+instruction. With SelectWIR low, the instruction selects the data register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - WIR
+     - instruction
+     - data register
+     - effect
+   * - ``000``
+     - WS_BYPASS
+     - WBY
+     - none
+   * - ``001``
+     - WS_PRELOAD
+     - WBR segment
+     - shifts and updates the cells with no effect at the ports
+   * - ``010``
+     - WS_SAFE
+     - WBY
+     - cluster held, macro enables at their safe value 0
+   * - ``011``
+     - WS_CLAMP
+     - WBY
+     - cluster held, macro enables at their WBR update values
+   * - ``100``
+     - WS_INTEST
+     - WBR segment
+     - cluster held, macro enables 0, ECC logic driven from the INTEST register
+       (S72 clusters)
+   * - ``101``
+     - WM_REGACC
+     - WDR_REG
+     - register access
+   * - ``110``, ``111``
+     - as WS_BYPASS
+     - WBY
+     - none
+
+The WBY captures 0. The mode bits (SAFE, CLAMP, INTEST) reach the ``clk`` domain
+through two-flop synchronizers, so a hold takes effect two to three ``clk``
+cycles after the UpdateWR edge.
+
+Wrapper boundary register
+-------------------------
+
+Each memory port has one two-bit transfer cell. S72 and S32 memories have one
+port, T128 memories two (read port first, then write port). Cell ``k`` has a main
+bit, a preparation bit and an update bit. The segment is a vector ``seg`` whose
+bit 0 is next to WSO. ``seg[2k]`` is the main bit and ``seg[2k+1]`` the
+preparation bit of cell ``k``, for ``P`` cells. On S72 clusters the 77-bit INTEST
+register follows at ``seg[2P]`` upwards.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operation
+     - condition (SelectWIR low, rising edge of ``tck``)
+     - action
+   * - shift
+     - ShiftWR, instruction WS_PRELOAD or WS_INTEST
+     - ``seg[i] <= seg[i+1]``, top bit from WSI, WSO is ``seg[0]``
+   * - capture
+     - CaptureWR, instruction WS_INTEST
+     - INTEST register data field loaded (below), cells unchanged
+   * - transfer
+     - TransferDR, instruction WS_PRELOAD, WS_CLAMP or WS_INTEST
+     - main and preparation bits of every cell swap
+   * - update
+     - UpdateWR, instruction WS_PRELOAD, WS_CLAMP or WS_INTEST
+     - update bit of every cell loads its main bit
+
+The update bit drives both the enable and the clock-gate enable of its macro
+port while WS_CLAMP is in effect. Each update bit passes a two-flop ``clk``
+synchronizer before it reaches the collar's enable multiplexer, so the enable
+changes on a ``clk`` edge two to three cycles after the UpdateWR edge and the
+path from the synchronizer on is timed normally. The plan of record drove the
+enables combinationally from ``tck`` and excluded the path from timing. That
+breaks the Update-Transfer-Update sequence, whose whole purpose is to toggle the
+enable while the memory clock runs.
+
+Under WS_CLAMP the macro port carries the clamped enables, a write enable of 0
+on single-port shapes, and the collar's held test address and data. On T128 the
+write-port cell clamps ``m128_we`` and ``m128_wcken`` together, so a clamp with
+the write cell at 1 writes the held test data to the held test address.
+
+INTEST register (S72 clusters)
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 71:0
+     - DATA
+     - stimulus, and captured response
+   * - 75:72
+     - COLLAR
+     - collar (memory inside the cluster) whose ECC logic is exercised
+   * - 76
+     - SELECT
+     - 0 captures the encoder output, 1 the decoder output
+
+While WS_INTEST is in effect, the chosen collar's encoder takes DATA[63:0] in
+place of ``f72_wdata`` and its decoder takes DATA[71:0] in place of ``m72_dout``.
+Capture loads DATA with the encoder's 72-bit codeword when SELECT is 0, or with
+``{6'b0, ded, sec, data[63:0]}`` from the decoder when SELECT is 1. COLLAR and
+SELECT are not changed by capture. The stimulus reaches the ECC logic on a static
+bus, and the response path back to the capture flops is a ``tck``-domain path
+through combinational logic only.
+
+WDR_REG and the register crossing
+---------------------------------
+
+WDR_REG is 44 bits long. A request is shifted in as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - request field
+     - captured field
+   * - 0
+     - must be 0
+     - CAPTURED, 1
+   * - 32:1
+     - write data
+     - read data of the last access (0 after a write)
+   * - 33
+     - word address bit 0
+     - ERROR of the last access
+   * - 42:34
+     - word address bits 9:1
+     - 0
+   * - 43
+     - WRITE
+     - 0
+
+The word address is the APB byte address divided by four. UpdateWR issues the
+access. A four-phase request and acknowledge crosses to the core, both idle at
+zero. The shift register holds address and data stable until the acknowledge
+returns, and the core reads them directly.
+
+While an access is pending (request high, or acknowledge not yet seen low again),
+the register ignores ShiftWR, CaptureWR and UpdateWR and WSO shows bit 0 of the
+held request, which is 0. A scan whose first bit out is 0 was therefore not
+captured, and its update was not issued. You must retry it. With ``clk`` at
+least four times ``tck``, an access completes within 6 ``tck`` cycles after
+Update-DR, so 6 cycles in Run-Test/Idle between scans avoid refusals.
+
+The core's reset state is brought into ``tck`` through a flop pair that ``rst_n``
+sets asynchronously and ``tck`` clears. A pending access that sees it ends at
+once with ERROR set, whether or not the core performed it. An Update while it is
+set is answered the same way without a request. Because the flag is set
+asynchronously, a reset pulse between two ``tck`` edges, or a reset during which
+``tck`` is stopped, is still seen at the next ``tck`` edge. The plan's
+synchronizer sampled the reset level and missed such pulses, leaving the request
+high and the core waiting for it to fall.
+
+After its own reset the core accepts a request only once it has seen the request
+low. After a ``tck``-side reset (``trst_n`` or WRSTN), the register stays busy
+for three ``tck`` cycles and then until the acknowledge is seen low, so a request
+left high by the reset cannot be taken for a new one.
+
+Register map
+============
+
+All registers are 32 bits wide and word aligned in a 4 KB space. APB and the four
+WDR_REG ports reach the same map through one arbiter. Bits not listed read 0 and
+ignore writes. Reset values apply at ``rst_n``.
+
+Access types: RW read/write, RO read only (writes refused), WO write only (reads
+return 0), W1C write one to clear, RP read with pop side effect.
+
+Global registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 14 52
+
+   * - offset
+     - name
+     - type
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x574D_0100
+     - block identifier
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - [2:0] NUM_CLUSTERS, [10:4] number of memories, [16] FULL (1)
+   * - 0x008
+     - RUN_CTRL
+     - WO
+     - 
+     - [0] START, [1] ABORT_ALL, [7:4] ABORT per controller
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0x100 after power-on repair
+     - [3:0] BUSY per controller, [7:4] DONE per controller, [8] REPAIR_READY,
+       [9] FUSE_BUSY, [10] ABORTED
+   * - 0x010
+     - RUN_ERR
+     - RO
+     - 0
+     - [2:0] reason of the last refused start, cleared by an accepted start
+   * - 0x014
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [3:0] DONE per controller, [4] FAIL, [5] UNREPAIRABLE, [6] OVERFLOW,
+       [7] FUSE_DONE, [8] FUSE_ERR, [9] ABORT
+   * - 0x018
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x01C
+     - BUDGET
+     - RW, P
+     - 0x3FF
+     - [9:0] power budget
+   * - 0x020
+     - RUN_SEL0
+     - RW, P
+     - 0
+     - select mask of memories 0 to 31
+   * - 0x024
+     - RUN_SEL1
+     - RW, P
+     - 0
+     - select mask of memories 32 to 63
+   * - 0x040 + 4n
+     - WEIGHT0 to WEIGHT7
+     - RW, P
+     - 0x1111_1111
+     - weight of memory ``8n + j`` in bits ``[4j+3:4j]``
+   * - 0x060 + 4n
+     - RESULT0 to RESULT7
+     - RO
+     - 0
+     - result code of memory ``8n + j`` in bits ``[4j+3:4j]``
+   * - 0x080 + 4n
+     - PROG0 to PROG23
+     - RW, S
+     - 0
+     - [19:0] program store element ``n``
+
+Protection P refuses a write while any controller is busy. Protection S refuses
+a write while any busy controller runs a program from the store. A refused write
+changes nothing and answers with PSLVERR, or with ERROR in WDR_REG. Fields of
+the memories and clusters that a build does not have read 0 and ignore writes.
+
+Controller registers
+--------------------
+
+Controller ``c`` (cluster ``c``) has its registers at ``0x100 + 0x40*c``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 10 56
+
+   * - offset
+     - name
+     - type
+     - reset
+     - fields
+   * - +0x00
+     - CFG
+     - RW, B
+     - 0
+     - [5:0] ALGO, [7:6] ORDER, [9:8] BACKGROUND, [10] STOP_ON_FAIL,
+       [11] STOP_AT_EN, [15:12] PAUSE_SHIFT
+   * - +0x04
+     - PAUSE
+     - RW, B
+     - 0x100
+     - [15:0] pause count used by pause elements whose own count is 0
+   * - +0x08
+     - DIAG_START
+     - RW, B
+     - 0
+     - [15:0] N, logging starts at the Nth failing cycle (0 acts as 1)
+   * - +0x0C
+     - STOP_AT
+     - RW, B
+     - 0
+     - [10:0] ADDRESS, [15:11] ELEMENT, [18:16] OP
+   * - +0x10
+     - DIAG_HEAD
+     - RO
+     - 0
+     - FIFO head: [10:0] ADDRESS, [15:11] ELEMENT, [18:16] OP, [31] VALID
+   * - +0x14
+     - DIAG_MAP
+     - RP
+     - 0
+     - FIFO head: [15:0] failing-collar bitmap. A read pops the head
+   * - +0x18
+     - DIAG_STATUS
+     - RO
+     - 0
+     - [2:0] COUNT, [3] OVERFLOW, [4] STOPPED, [5] FILLED, [31:16] DROPPED
+   * - +0x1C
+     - READOUT_CTRL
+     - RW, R
+     - 0
+     - [3:0] COLLAR, [5:4] WINDOW, [8] GO (reads as busy)
+   * - +0x20
+     - READOUT_DATA
+     - RO
+     - 0
+     - fail bits of the last readout window
+   * - +0x24
+     - CTRL_STATUS
+     - RO
+     - 0
+     - [2:0] STATE, [7:3] ELEMENT, [8] BUSY, [9] WRAPPER_ABORT
+
+Protection B refuses a write while that controller is busy. Protection R refuses
+a write unless the controller is stopped (DIAG_STATUS.STOPPED). A DIAG_MAP read
+of an empty FIFO returns 0 and pops nothing.
+
+CTRL_STATUS.STATE: 0 idle, 1 admitting, 2 setup, 3 running, 4 pause, 5 drain,
+6 stopped.
+
+Arbitration and write order
+---------------------------
+
+The arbiter serves one access per cycle, APB first and then WDR_REG of cluster
+0, 1, 2 and 3. Accesses that arrive in the same cycle are performed in that
+order in consecutive cycles, so when APB and a WDR write one register in the
+same cycle, the WDR's value is the one that remains. Two WDRs writing one
+register leave the higher cluster's value. A read returns the value after every
+access performed before it.
+
+When hardware sets an IRQ_STATUS bit in the cycle in which a W1C write clears
+it, the bit stays set. A DIAG_MAP pop and a new FIFO entry in one cycle both take
+effect. A write to a register is never combined with a hardware update of the
+same field, because every writable field is either protected while hardware
+changes it or written by hardware only (RO).
+
+APB
+---
+
+APB4 is served in the ``clk`` domain with exactly one wait state: ``pready`` is
+low in the first cycle of the access phase and high in the second, with
+registered ``prdata`` and ``pslverr``. PSLVERR answers an unmapped address, a
+write with ``pstrb`` other than ``4'hF``, a write to an RO register, a refused
+write and a refused start. While ``rst_n`` is asserted, and until its
+synchronized release, ``pready`` is low. A transfer that is in its access phase
+then waits and completes once the core is out of reset.
+
+Memory results and status
+-------------------------
+
+.. list-table:: Result codes (RESULT registers)
+   :header-rows: 1
+
+   * - code
+     - name
+     - meaning
+   * - 0
+     - NOT_RUN
+     - not selected, or selected but never admitted (weight above the budget,
+       abort or stop before admission)
+   * - 1
+     - PASS
+     - every read of the completed run matched
+   * - 2
+     - FAIL
+     - at least one read failed
+   * - 3
+     - REPAIRED
+     - reserved for repair runs
+   * - 4
+     - UNREPAIRABLE
+     - reserved for repair runs
+   * - 5
+     - ABORTED
+     - the run ended early without a fail
+   * - 6
+     - QUEUED
+     - selected and waiting for admission
+   * - 7
+     - TESTING
+     - admitted, run in progress
+
+An accepted start sets every selected memory of a built cluster to QUEUED and
+every other memory to NOT_RUN.
+
+Microcode and algorithms
+========================
+
+A March element is a 20-bit word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - normal element
+     - pause element
+   * - 19
+     - PAUSE = 0
+     - PAUSE = 1
+   * - 18
+     - LAST, the program ends after this element
+     - LAST
+   * - 17
+     - DOWN, address order descending
+     - reserved
+   * - 16:14
+     - NOPS, number of ops (1 to 6, 0 acts as 1 and 7 as 6)
+     - reserved
+   * - 15:0
+     - 
+     - COUNT (bits 15:0), 0 means the controller's PAUSE register
+   * - 13:12
+     - reserved
+     - 
+   * - 11:0
+     - op ``j`` in bits ``[2j+1:2j]``: bit ``2j+1`` WRITE, bit ``2j`` INVERT
+     - 
+
+A pause element keeps every memory idle for ``COUNT * 2^PAUSE_SHIFT`` cycles.
+A program ends after its LAST element. A program in the store also ends after
+element 23.
+
+CFG.ALGO selects the program. Values 0 to 3 are the built-in algorithms below,
+and ``32 + k`` starts at program store element ``k`` (0 to 23). Other values are
+invalid and a start with them is refused. The element index reported in the
+diagnosis FIFO and in STOP_AT counts from 0 at the program's first element,
+pause elements included.
+
+.. list-table:: Built-in algorithms (``D`` is the background, ``~D`` its inverse)
+   :header-rows: 1
+
+   * - ALGO
+     - name
+     - elements
+     - ops per address
+   * - 0
+     - MATS+
+     - ⇑(wD) ⇑(rD,w~D) ⇓(r~D,wD)
+     - 5
+   * - 1
+     - March C-
+     - ⇑(wD) ⇑(rD,w~D) ⇑(r~D,wD) ⇓(rD,w~D) ⇓(r~D,wD) ⇑(rD)
+     - 10
+   * - 2
+     - March SS
+     - ⇑(wD) ⇑(rD,rD,wD,rD,w~D) ⇑(r~D,r~D,w~D,r~D,wD)
+       ⇓(rD,rD,wD,rD,w~D) ⇓(r~D,r~D,w~D,r~D,wD) ⇑(rD)
+     - 22
+   * - 3
+     - March SS-R
+     - the first five elements of March SS, then pause, ⇑(rD,w~D), pause,
+       ⇑(r~D)
+     - 24
+
+Every ⇕ element of the usual notation runs ascending. The pause elements of
+March SS-R have COUNT 0 and so take their length from the PAUSE register.
+
+Address orders and backgrounds
+------------------------------
+
+The engine counts ``n`` through the ``W`` words of the memory, ascending from 0
+or descending from ``W-1`` as the element says. CFG.ORDER maps the count to the
+logical address. ``RB`` and ``CB`` are the widths of the row and column-select
+fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ORDER
+     - name
+     - mapping
+   * - 0
+     - fast-row
+     - ``r = n[RB-1:0]``, ``s = n[AW-1:RB]``, address composed from ``r`` and ``s``
+   * - 1
+     - fast-column
+     - ``s = n[CB-1:0]``, ``r = n[AW-1:CB]``, address composed from ``r`` and ``s``
+   * - 2
+     - complement
+     - ``h = {1'b0, n[AW-1:1]}``, address ``h`` when ``n[0]`` is 0, ``~h``
+       when it is 1
+   * - 3
+     - reserved
+     - acts as fast-row
+
+Every bit of a test word takes one of two class values, ``X`` for class-0 bits
+and ``Y`` for class-1 bits. With ``p = pr[0]`` and ``q = s[0]`` of the op's
+address:
+
+.. list-table::
+   :header-rows: 1
+
+   * - BACKGROUND
+     - name
+     - X
+     - Y
+   * - 0
+     - solid
+     - 0
+     - 0
+   * - 1
+     - checkerboard
+     - ``p ^ q``
+     - ``~(p ^ q)``
+   * - 2
+     - row stripe
+     - ``p``
+     - ``p``
+   * - 3
+     - column stripe
+     - ``q``
+     - ``~q``
+
+Both values are inverted when the op's INVERT bit is set. A write stores the
+expanded word, and a read expects it. The S72 collar writes all 72 bits raw,
+bypassing the encoder.
+
+Spine op word
+-------------
+
+The controller sends one op word per cycle down its cluster's spine: a 2-bit op,
+the logical address and the class values X and Y.
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - name
+     - action at an enabled collar
+   * - 0
+     - IDLE
+     - none
+   * - 1
+     - READ
+     - macro read, compare one cycle after the data returns
+   * - 2
+     - WRITE
+     - macro write of the expanded word
+   * - 3
+     - COMMAND
+     - command in the address field (below)
+
+.. list-table:: Command field (address bits)
+   :header-rows: 1
+
+   * - bits 6:4
+     - command
+     - bits 3:0
+   * - 0
+     - NOP
+     - 
+   * - 1
+     - ENABLE, the collar joins the batch and is isolated
+     - collar index
+   * - 2
+     - RELEASE_ALL, every collar leaves the batch
+     - 
+   * - 3 to 7
+     - reserved, no effect
+     - 
+
+Commands precede the first read or write of a batch and follow its last, and
+they come before the test-time window opens.
+
+Collar latencies
+----------------
+
+An op in the controller's issue register in cycle ``t`` reaches a collar with
+``S`` stages as follows. ``L`` is the largest stage count of the cluster.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - ``t``
+     - op in the controller's issue register
+   * - ``t + S``
+     - op in the collar's input register and on the macro port
+   * - ``t + S + 1``
+     - macro read data valid
+   * - ``t + S + 2``
+     - compare result registered in the collar
+   * - ``t + L + 3``
+     - fail bit in the controller's return register (fail latency ``L + 3``)
+
+The compare result is ``|((dout ^ expected) & iosel)``. The expected word is
+loaded by each READ and held otherwise, and ``iosel`` is all ones during a run.
+Every collar delays its result by ``L - S`` cycles, so every fail of a cluster
+returns ``L + 3`` cycles after issue, and the controller names it from a copy of
+its counters that runs ``L + 3`` cycles behind issue.
+
+Runs
+====
+
+Scheduler and run control
+-------------------------
+
+Each memory has a 4-bit power weight. A write of RUN_CTRL.START begins a run
+over the memories selected in RUN_SEL. Each controller takes the selected
+memories of its cluster in ascending order and forms batches. At most one memory
+is admitted per cycle for the whole block, the controllers being offered the
+admission slot in turn. A memory is admitted to its controller's open batch when
+the weight of all memories under test plus its own stays within BUDGET. A memory
+whose weight alone exceeds BUDGET is never admitted and ends NOT_RUN. A
+controller closes its batch and runs it when its next memory does not fit, or
+when it has no memory left. A controller whose batch is empty and whose next
+memory does not fit waits for other batches to end.
+
+A batch runs as follows: ENABLE commands for its collars, the algorithm, a
+drain of ``L + 3`` cycles, RELEASE_ALL, the result update, then the release of
+the batch's weight. When a controller has no memory left, it sets
+STATUS.DONE[c] and IRQ_STATUS.DONE[c] and goes idle. A run is active while any
+controller is busy. The test-time window of a batch runs from its first read or
+write to its done.
+
+A start is refused, with RUN_ERR set and PSLVERR (or ERROR), when:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RUN_ERR
+     - cause
+   * - 1
+     - a run is active
+   * - 2
+     - power-on repair has not finished (STATUS.REPAIR_READY low)
+   * - 3
+     - fuse programming is in progress
+   * - 4
+     - CFG.ALGO is invalid for a controller with a selected memory
+   * - 5
+     - a selected memory's cluster is held by its wrapper
+
+A refused start changes nothing else. An accepted start clears RUN_ERR,
+STATUS.DONE, STATUS.ABORTED, every FIFO, DIAG_STATUS and READOUT_DATA.
+
+ABORT_ALL and ABORT[c] stop the named controllers at the next op. The spine
+drains, RELEASE_ALL is sent, memories of the batch end ABORTED (or FAIL if they
+failed), queued memories end NOT_RUN, STATUS.ABORTED is set, and when the last
+aborted controller is idle IRQ_STATUS.ABORT is set. An abort of an idle
+controller has no effect. When WS_SAFE, WS_CLAMP or WS_INTEST takes effect on a
+cluster, its controller is aborted in the same way and CTRL_STATUS.WRAPPER_ABORT
+is set until the next start.
+
+Test time
+---------
+
+An algorithm of ``k`` ops per address over ``W`` words completes its batch in at
+most ``k*W + 8*(E + 1)`` cycles, where ``E`` is the number of normal elements.
+The start and the final drain count as transitions. Pause durations are excluded.
+The engine issues one op per cycle, fetches the next element while the current
+one runs, and spends at most two idle cycles per element transition.
+
+Diagnosis
+---------
+
+A failing cycle is a cycle in which the returning fail bits of the batch's
+collars, for a read, are not all zero. Failing cycles are numbered from 1 in each
+batch. The failing cycle numbered N (DIAG_START) and every later one write a FIFO
+entry of element, op, address and failing-collar bitmap, while the FIFO (4
+entries) has room.
+
+With STOP_ON_FAIL clear, an entry that finds the FIFO full is dropped,
+DIAG_STATUS.DROPPED counts it (saturating at 65535), OVERFLOW is set and
+IRQ_STATUS.OVERFLOW is set. With STOP_ON_FAIL set, the engine stops issuing when
+an entry fills the FIFO. Ops already issued complete and their fails update the
+results but are neither logged nor counted. DIAG_STATUS.FILLED is set, the batch
+ends as an abort does, and the controller's remaining memories end NOT_RUN. A
+rerun with N advanced by four then logs the next four fails.
+
+With STOP_AT_EN set, the engine stops after issuing the op named by STOP_AT
+(element, logical address, op index) and issues only IDLE ops from then on. After
+the fail latency it sets DIAG_STATUS.STOPPED. The collars stay isolated, the
+macro holds its read data and the collar holds its expected word. A write of
+READOUT_CTRL with GO set then sweeps ``iosel`` one-hot over bits
+``32*WINDOW`` to ``32*WINDOW + 31`` of the chosen collar, each bit for ``L + 3``
+cycles, and collects the chosen collar's compare results into READOUT_DATA
+(bit ``j`` for data bit ``32*WINDOW + j``, 0 beyond the word width). GO reads 1
+until the sweep is done. The readout is meaningful only when STOP_AT names a
+read. The stop ends with an abort of the controller.
+
+Interrupts
+----------
+
+``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. DONE[c] is
+set when controller ``c`` finishes its list, FAIL when any memory's result
+becomes FAIL, OVERFLOW when a FIFO entry is dropped and ABORT as above.
+UNREPAIRABLE, FUSE_DONE and FUSE_ERR are never set in the current build.
+
+Resets, errors and collisions
+=============================
+
+Each reset alone
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset
+     - tck side
+     - core side
+   * - ``trst_n``
+     - TAP in Test-Logic-Reset, every wrapper reset. A pending register access
+       is dropped on the ``tck`` side.
+     - a run goes on. The core completes the access it has already seen, at most
+       once, then waits for the request to fall. A wrapper hold ends.
+   * - ``wsp_wrstn[c]``
+     - wrapper ``c`` reset, as above
+     - as for ``trst_n``, for cluster ``c`` only
+   * - ``rst_n``
+     - a pending access ends with ERROR. Updates are answered with ERROR until
+       the core is out of reset. Shifting goes on.
+     - everything reset, runs lost, ``pready`` low, ``func_rst_n`` low, every
+       memory out of isolation
+
+No port accepts a transfer while the logic behind it is in reset. APB waits with
+``pready`` low. WDR_REG answers with ERROR. The TAP and the wrappers do nothing
+while their reset is asserted.
+
+tck stopped
+-----------
+
+The core never waits on ``tck``. A ``tck`` that stops in mid-shift leaves every
+run untouched, and the shift resumes with the next ``tck`` edge.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - meeting
+     - outcome
+   * - APB and WDR write one register in one cycle
+     - APB performed first, WDR second, the WDR's value remains
+   * - two WDRs write one register in one cycle
+     - lower cluster first, the higher cluster's value remains
+   * - W1C write and hardware set of one IRQ bit
+     - the bit stays set
+   * - program store write during a run that uses the store
+     - refused (PSLVERR or ERROR), no effect
+   * - configuration write to a busy controller
+     - refused, no effect
+   * - start during an active run
+     - refused with RUN_ERR 1
+   * - test op and functional request at one collar
+     - the functional request is dropped while the memory is isolated
+   * - T128 functional read and write of one address in one cycle
+     - passed to the macro unchanged, the read returns the old word
+   * - test reads and writes of one address on T128
+     - never in one cycle, the engine issues one op per cycle
+   * - repair chain ownership between runs
+     - not yet built, rule below
+   * - fuse programming and power-on load
+     - not yet built, rule below
+
+Error table
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - APB access to an unmapped address
+     - PSLVERR, no effect
+   * - write to a protected register
+     - PSLVERR or ERROR, no effect
+   * - register request while the core is in reset, or core reset during a
+       request
+     - ERROR, no late or repeated access
+   * - start refused (RUN_ERR 1 to 5)
+     - PSLVERR or ERROR, nothing started
+   * - SAFE, CLAMP or INTEST while a run is active on the cluster
+     - controller aborted, WRAPPER_ABORT set
+   * - abort
+     - engine stops at the next op, spine drains, memories ABORTED
+   * - memory weight above the budget
+     - NOT_RUN
+   * - diagnosis FIFO full
+     - stop with STOP_ON_FAIL, else drop and count
+   * - WDR_REG scan while an access is pending
+     - not captured, not issued (first bit out 0)
+
+Power-on repair and func_rst_n
+==============================
+
+``func_rst_n`` stays low while ``rst_n`` is asserted. In the full design the fuse
+controller reads the eFuse array, loads the repair chains and then releases
+``func_rst_n`` and sets STATUS.REPAIR_READY. In the current build no fuse
+controller exists, so REPAIR_READY rises and ``func_rst_n`` is released in the
+first cycle after the synchronized ``rst_n`` release.
+
+Repair, fuse and capture rules not yet built
+============================================
+
+The following rules fix the behaviour of the units that are still to be built,
+so that their tests can be planned now.
+
+Fail CAM and spare pass
+-----------------------
+
+Each repairable collar stores its fail map in a CAM of ``R + R*C`` row entries
+(physical row, up to C failing I/Os, must-repair flag) and C column entries. The
+CAM storage is per collar, but the wide extraction (lowest, highest and third
+failing I/O) and the update logic are shared by the collars of a cluster. A run
+first tests all batch memories concurrently for pass/fail, and then reruns every
+failing memory alone in its cluster to fill its CAM. This keeps the wide logic
+out of every collar and meets the area allowance for fail capture.
+
+In the spare pass, a spare row shares the main array's columns and a spare
+column shares its rows. A fail seen on a test-mapped spare therefore records the
+crossing line (the I/O for a spare row, the row for a spare column), up to C I/Os
+or R rows per spare, instead of marking the spare bad. BIRA rejects an assignment
+only when it uses a spare with a failing cell that the assignment leaves
+uncovered. A spare with more failing crossing lines than it can record is bad.
+
+Repair chain
+------------
+
+Each cluster has one repair chain with a segment per repairable memory, in the
+cluster's memory order, the lowest memory nearest the chain output. A segment
+holds per spare a valid bit, the row address or I/O index, a pending bit and a
+test bit. A rotation passes only through the segments of isolated memories.
+Each chain has one owner at a time: a run, fuse programming or power-on loading.
+
+Fuse records and programming
+----------------------------
+
+Fuse data is a list of records without a header, read in ascending bit order. A
+record is START (1), COMMIT, the 6-bit memory index, a used-spare mask of ``R+C``
+bits, the address of each used spare in mask order (physical row for rows, I/O
+index for columns), and a PARITY bit that makes the number of ones in index,
+mask, addresses and PARITY odd. The longest record (S72) is 45 bits.
+
+Programming appends after the last blown bit. START is blown and verified first,
+then every one bit of the index, mask, addresses and parity in ascending order,
+then the record is read back and verified, and COMMIT is blown last. A record
+whose START is blown but whose COMMIT is not is torn. The decoder and the writer
+both skip 45 bits from a torn record's START, and the writer appends only beyond
+that point. The commit bit placed right after the start bit keeps a record
+appended after a torn one from being decoded as part of it, which the plan's
+commit-last layout allowed.
+
+While fuse programming rotates a chain, to read the segments or to clear pending
+bits, the memories whose segments are included are isolated (``test_active``
+high, macros disabled), and their users must be quiet. The rotation restores the
+repair values. Without this, programming would either miss the pending spares of
+memories in functional use or move their repair ports under traffic.
+
+At power-on every committed record with good parity is applied in order. A later
+record overwrites the spares it names and clears any earlier spare on the same
+line. A record with a bad parity is skipped and reported, an index without a
+repairable memory sets FUSE_ERR, and ``func_rst_n`` is released in every case.

@@ -1,0 +1,93 @@
+// Cluster list helpers over the packed parameter vectors
+
+localparam integer CL_SHAPE_W = 2;
+localparam integer CL_MEMS_W = 5;
+localparam integer CL_STAGES_W = 32;
+
+function integer wm_cl_shape;
+  input [MAX_CLUSTERS*CL_SHAPE_W-1:0] shapes;
+  input integer cluster;
+  begin
+    wm_cl_shape = shapes[cluster*CL_SHAPE_W+:CL_SHAPE_W];
+  end
+endfunction
+
+function integer wm_cl_mems;
+  input [MAX_CLUSTERS*CL_MEMS_W-1:0] mems;
+  input integer cluster;
+  begin
+    wm_cl_mems = mems[cluster*CL_MEMS_W+:CL_MEMS_W];
+  end
+endfunction
+
+// Stage count (1 to 4) of memory m of a cluster
+function integer wm_cl_stage;
+  input [MAX_CLUSTERS*CL_STAGES_W-1:0] stages;
+  input integer cluster;
+  input integer mem;
+  begin
+    wm_cl_stage = stages[cluster*CL_STAGES_W+mem*2+:2] + 1;
+  end
+endfunction
+
+// Largest stage count of a cluster
+function integer wm_cl_max_stage;
+  input [MAX_CLUSTERS*CL_STAGES_W-1:0] stages;
+  input [MAX_CLUSTERS*CL_MEMS_W-1:0] mems;
+  input integer cluster;
+  integer m;
+  begin
+    wm_cl_max_stage = 1;
+    for (m = 0; m < MAX_MEMS; m = m + 1)
+      if (m < wm_cl_mems(mems, cluster) && wm_cl_stage(stages, cluster, m) > wm_cl_max_stage)
+        wm_cl_max_stage = wm_cl_stage(stages, cluster, m);
+  end
+endfunction
+
+// Global index of a cluster's first memory
+function integer wm_cl_first;
+  input [MAX_CLUSTERS*CL_MEMS_W-1:0] mems;
+  input integer cluster;
+  integer c;
+  begin
+    wm_cl_first = 0;
+    for (c = 0; c < MAX_CLUSTERS; c = c + 1)
+      if (c < cluster) wm_cl_first = wm_cl_first + wm_cl_mems(mems, c);
+  end
+endfunction
+
+// Memories of one shape in clusters below a cluster
+function integer wm_cl_shape_first;
+  input [MAX_CLUSTERS*CL_SHAPE_W-1:0] shapes;
+  input [MAX_CLUSTERS*CL_MEMS_W-1:0] mems;
+  input integer num_clusters;
+  input integer shape;
+  input integer cluster;
+  integer c;
+  begin
+    wm_cl_shape_first = 0;
+    for (c = 0; c < MAX_CLUSTERS; c = c + 1)
+      if (c < cluster && c < num_clusters && wm_cl_shape(shapes, c) == shape)
+        wm_cl_shape_first = wm_cl_shape_first + wm_cl_mems(mems, c);
+  end
+endfunction
+
+// Memories of one shape in the build
+function integer wm_cl_shape_count;
+  input [MAX_CLUSTERS*CL_SHAPE_W-1:0] shapes;
+  input [MAX_CLUSTERS*CL_MEMS_W-1:0] mems;
+  input integer num_clusters;
+  input integer shape;
+  begin
+    wm_cl_shape_count = wm_cl_shape_first(shapes, mems, num_clusters, shape, MAX_CLUSTERS);
+  end
+endfunction
+
+// Memories in the build
+function integer wm_cl_total;
+  input [MAX_CLUSTERS*CL_MEMS_W-1:0] mems;
+  input integer num_clusters;
+  begin
+    wm_cl_total = wm_cl_first(mems, num_clusters);
+  end
+endfunction

@@ -1,0 +1,92 @@
+// Register addresses and fields, word offsets
+
+localparam [9:0] REG_ID = 10'h000;
+localparam [9:0] REG_BUILD = 10'h001;
+localparam [9:0] REG_RUN_CTRL = 10'h002;
+localparam [9:0] REG_STATUS = 10'h003;
+localparam [9:0] REG_RUN_ERR = 10'h004;
+localparam [9:0] REG_IRQ_STATUS = 10'h005;
+localparam [9:0] REG_IRQ_ENABLE = 10'h006;
+localparam [9:0] REG_BUDGET = 10'h007;
+localparam [9:0] REG_RUN_SEL0 = 10'h008;
+localparam [9:0] REG_RUN_SEL1 = 10'h009;
+localparam [9:0] REG_WEIGHT0 = 10'h010;
+localparam [9:0] REG_RESULT0 = 10'h018;
+localparam [9:0] REG_PROG0 = 10'h020;
+localparam [9:0] REG_CTRL0 = 10'h040;
+localparam integer REG_CTRL_STRIDE = 16;
+localparam integer NUM_WEIGHT_REGS = 8;
+localparam integer NUM_RESULT_REGS = 8;
+
+// Controller register offsets inside a controller block
+localparam [3:0] CREG_CFG = 4'h0;
+localparam [3:0] CREG_PAUSE = 4'h1;
+localparam [3:0] CREG_DIAG_START = 4'h2;
+localparam [3:0] CREG_STOP_AT = 4'h3;
+localparam [3:0] CREG_DIAG_HEAD = 4'h4;
+localparam [3:0] CREG_DIAG_MAP = 4'h5;
+localparam [3:0] CREG_DIAG_STATUS = 4'h6;
+localparam [3:0] CREG_READOUT_CTRL = 4'h7;
+localparam [3:0] CREG_READOUT_DATA = 4'h8;
+localparam [3:0] CREG_CTRL_STATUS = 4'h9;
+
+localparam [31:0] REG_ID_VALUE = 32'h574D_0100;
+localparam [9:0] BUDGET_RESET = 10'h3FF;
+localparam [31:0] WEIGHT_RESET = 32'h1111_1111;
+localparam [15:0] PAUSE_RESET = 16'h0100;
+
+// RUN_CTRL fields
+localparam integer RUN_CTRL_START_BIT = 0;
+localparam integer RUN_CTRL_ABORT_ALL_BIT = 1;
+localparam integer RUN_CTRL_ABORT_LSB = 4;
+
+// STATUS fields
+localparam integer STATUS_BUSY_LSB = 0;
+localparam integer STATUS_DONE_LSB = 4;
+localparam integer STATUS_REPAIR_READY_BIT = 8;
+localparam integer STATUS_FUSE_BUSY_BIT = 9;
+localparam integer STATUS_ABORTED_BIT = 10;
+
+// IRQ_STATUS fields
+localparam integer IRQ_W = 10;
+localparam integer IRQ_DONE_LSB = 0;
+localparam integer IRQ_FAIL_BIT = 4;
+localparam integer IRQ_UNREPAIRABLE_BIT = 5;
+localparam integer IRQ_OVERFLOW_BIT = 6;
+localparam integer IRQ_FUSE_DONE_BIT = 7;
+localparam integer IRQ_FUSE_ERR_BIT = 8;
+localparam integer IRQ_ABORT_BIT = 9;
+
+// CFG fields
+localparam integer CFG_ALGO_LSB = 0;
+localparam integer CFG_ORDER_LSB = 6;
+localparam integer CFG_BG_LSB = 8;
+localparam integer CFG_STOP_ON_FAIL_BIT = 10;
+localparam integer CFG_STOP_AT_EN_BIT = 11;
+localparam integer CFG_PAUSE_SHIFT_LSB = 12;
+localparam integer CFG_W = 16;
+
+// STOP_AT and DIAG_HEAD fields
+localparam integer DIAG_ADDR_LSB = 0;
+localparam integer DIAG_ELEM_LSB = 11;
+localparam integer DIAG_OP_LSB = 16;
+localparam integer DIAG_VALID_BIT = 31;
+localparam integer STOP_AT_W = 19;
+
+// DIAG_STATUS fields
+localparam integer DSTAT_COUNT_LSB = 0;
+localparam integer DSTAT_OVERFLOW_BIT = 3;
+localparam integer DSTAT_STOPPED_BIT = 4;
+localparam integer DSTAT_FILLED_BIT = 5;
+localparam integer DSTAT_DROPPED_LSB = 16;
+
+// READOUT_CTRL fields
+localparam integer ROUT_COLLAR_LSB = 0;
+localparam integer ROUT_WINDOW_LSB = 4;
+localparam integer ROUT_GO_BIT = 8;
+
+// CTRL_STATUS fields
+localparam integer CSTAT_STATE_LSB = 0;
+localparam integer CSTAT_ELEM_LSB = 3;
+localparam integer CSTAT_BUSY_BIT = 8;
+localparam integer CSTAT_WRAPPER_ABORT_BIT = 9;
