@@ -8,7 +8,7 @@ function integer wm_cl_shape;
   input [MAX_CLUSTERS*CL_SHAPE_W-1:0] shapes;
   input integer cluster;
   begin
-    wm_cl_shape = shapes[cluster*CL_SHAPE_W+:CL_SHAPE_W];
+    wm_cl_shape = {{(32 - CL_SHAPE_W) {1'b0}}, shapes[cluster*CL_SHAPE_W+:CL_SHAPE_W]};
   end
 endfunction
 
@@ -16,7 +16,7 @@ function integer wm_cl_mems;
   input [MAX_CLUSTERS*CL_MEMS_W-1:0] mems;
   input integer cluster;
   begin
-    wm_cl_mems = mems[cluster*CL_MEMS_W+:CL_MEMS_W];
+    wm_cl_mems = {{(32 - CL_MEMS_W) {1'b0}}, mems[cluster*CL_MEMS_W+:CL_MEMS_W]};
   end
 endfunction
 
@@ -26,7 +26,7 @@ function integer wm_cl_stage;
   input integer cluster;
   input integer mem;
   begin
-    wm_cl_stage = stages[cluster*CL_STAGES_W+mem*2+:2] + 1;
+    wm_cl_stage = {30'd0, stages[cluster*CL_STAGES_W+mem*2+:2]} + 1;
   end
 endfunction
 

@@ -1,0 +1,807 @@
+// MBIST core integration
+
+module wm_mbist_core (
+    clk,
+    rst_n,
+    core_rst_n,
+    func_rst_n,
+    tck,
+    trst_n,
+    tms,
+    tdi,
+    tdo,
+    tdo_en,
+    wsp_wrstn,
+    wsp_selectwir,
+    wsp_shiftwr,
+    wsp_capturewr,
+    wsp_updatewr,
+    wsp_transferdr,
+    wsp_wsi,
+    wsp_wso,
+    apb_rq_valid,
+    apb_rq_write,
+    apb_rq_addr,
+    apb_rq_wdata,
+    apb_rq_grant,
+    apb_rs_rdata,
+    apb_rs_err,
+    irq,
+    test_active,
+    f72_me,
+    f72_we,
+    f72_addr,
+    f72_wdata,
+    f72_rdata,
+    f72_sec,
+    f72_ded,
+    m72_me,
+    m72_cken,
+    m72_we,
+    m72_addr,
+    m72_din,
+    m72_dout,
+    m72_rr_valid,
+    m72_rr_addr,
+    m72_cr_valid,
+    m72_cr_io,
+    f128_re,
+    f128_raddr,
+    f128_rdata,
+    f128_we,
+    f128_waddr,
+    f128_wdata,
+    m128_re,
+    m128_rcken,
+    m128_raddr,
+    m128_dout,
+    m128_we,
+    m128_wcken,
+    m128_waddr,
+    m128_din,
+    m128_rr_valid,
+    m128_rr_addr,
+    m128_cr_valid,
+    m128_cr_io,
+    f32_me,
+    f32_we,
+    f32_addr,
+    f32_wdata,
+    f32_rdata,
+    m32_me,
+    m32_cken,
+    m32_we,
+    m32_addr,
+    m32_din,
+    m32_dout
+);
+
+  parameter integer NUM_CLUSTERS = 4;
+  parameter [7:0] CL_SHAPE = 8'h90;
+  parameter [19:0] CL_MEMS = 20'h84108;
+  parameter [127:0] CL_STAGES = {32'hFFAA5500, 32'hFFAA5500, 32'h0000FA50, 32'h0000FA50};
+  parameter [31:0] IDCODE = 32'h1574D001;
+
+  `include "wm_shapes.vh"
+  `include "wm_opcodes.vh"
+  `include "wm_regmap.vh"
+  `include "wm_cluster.vh"
+
+  localparam integer NC = NUM_CLUSTERS;
+  localparam integer NM = wm_cl_total(CL_MEMS, NUM_CLUSTERS);
+  localparam integer N72 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_S72);
+  localparam integer N128 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_T128);
+  localparam integer N32 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_S32);
+
+  // Clocks, resets and access
+  input clk;
+  input rst_n;
+  output core_rst_n;
+  output func_rst_n;
+  input tck;
+  input trst_n;
+  input tms;
+  input tdi;
+  output tdo;
+  output tdo_en;
+  input [NC-1:0] wsp_wrstn;
+  input [NC-1:0] wsp_selectwir;
+  input [NC-1:0] wsp_shiftwr;
+  input [NC-1:0] wsp_capturewr;
+  input [NC-1:0] wsp_updatewr;
+  input [NC-1:0] wsp_transferdr;
+  input [NC-1:0] wsp_wsi;
+  output [NC-1:0] wsp_wso;
+  input apb_rq_valid;
+  input apb_rq_write;
+  input [9:0] apb_rq_addr;
+  input [31:0] apb_rq_wdata;
+  output apb_rq_grant;
+  output [31:0] apb_rs_rdata;
+  output apb_rs_err;
+  output irq;
+  output [NM-1:0] test_active;
+
+  // S72 group
+  input [N72-1:0] f72_me;
+  input [N72-1:0] f72_we;
+  input [N72*S72_AW-1:0] f72_addr;
+  input [N72*S72_FDW-1:0] f72_wdata;
+  output [N72*S72_FDW-1:0] f72_rdata;
+  output [N72-1:0] f72_sec;
+  output [N72-1:0] f72_ded;
+  output [N72-1:0] m72_me;
+  output [N72-1:0] m72_cken;
+  output [N72-1:0] m72_we;
+  output [N72*S72_AW-1:0] m72_addr;
+  output [N72*S72_DW-1:0] m72_din;
+  input [N72*S72_DW-1:0] m72_dout;
+  output [N72*S72_SPARE_ROWS-1:0] m72_rr_valid;
+  output [N72*S72_SPARE_ROWS*S72_ROW_W-1:0] m72_rr_addr;
+  output [N72*S72_SPARE_COLS-1:0] m72_cr_valid;
+  output [N72*S72_SPARE_COLS*IO_IDX_W-1:0] m72_cr_io;
+
+  // T128 group
+  input [N128-1:0] f128_re;
+  input [N128*T128_AW-1:0] f128_raddr;
+  output [N128*T128_DW-1:0] f128_rdata;
+  input [N128-1:0] f128_we;
+  input [N128*T128_AW-1:0] f128_waddr;
+  input [N128*T128_DW-1:0] f128_wdata;
+  output [N128-1:0] m128_re;
+  output [N128-1:0] m128_rcken;
+  output [N128*T128_AW-1:0] m128_raddr;
+  input [N128*T128_DW-1:0] m128_dout;
+  output [N128-1:0] m128_we;
+  output [N128-1:0] m128_wcken;
+  output [N128*T128_AW-1:0] m128_waddr;
+  output [N128*T128_DW-1:0] m128_din;
+  output [N128*T128_SPARE_ROWS-1:0] m128_rr_valid;
+  output [N128*T128_SPARE_ROWS*T128_ROW_W-1:0] m128_rr_addr;
+  output [N128*T128_SPARE_COLS-1:0] m128_cr_valid;
+  output [N128*T128_SPARE_COLS*IO_IDX_W-1:0] m128_cr_io;
+
+  // S32 group
+  input [N32-1:0] f32_me;
+  input [N32-1:0] f32_we;
+  input [N32*S32_AW-1:0] f32_addr;
+  input [N32*S32_DW-1:0] f32_wdata;
+  output [N32*S32_DW-1:0] f32_rdata;
+  output [N32-1:0] m32_me;
+  output [N32-1:0] m32_cken;
+  output [N32-1:0] m32_we;
+  output [N32*S32_AW-1:0] m32_addr;
+  output [N32*S32_DW-1:0] m32_din;
+  input [N32*S32_DW-1:0] m32_dout;
+
+  // Synchronize core reset
+  wire srst_n;
+  reg  repair_ready_q;
+
+  wm_rst_sync u_rst_sync (
+      .clk   (clk),
+      .arst_n(rst_n),
+      .srst_n(srst_n)
+  );
+
+  // Release functional reset one cycle after the core, no fuse load yet
+  always @(posedge clk or negedge srst_n) begin
+    if (!srst_n) begin
+      repair_ready_q <= 1'b0;
+    end else begin
+      repair_ready_q <= 1'b1;
+    end
+  end
+
+  assign core_rst_n = srst_n;
+  assign func_rst_n = repair_ready_q;
+
+  // TAP and serial port network
+  wire          tap_own_wir;
+  wire          tap_own_wdr;
+  wire          tap_own_xfr;
+  wire          tap_capture_dr;
+  wire          tap_shift_dr;
+  wire          tap_update_dr;
+  wire [NC-1:0] tap_segsel;
+  wire          chain_tdo;
+  wire [NC-1:0] wr_selectwir;
+  wire [NC-1:0] wr_shiftwr;
+  wire [NC-1:0] wr_capturewr;
+  wire [NC-1:0] wr_updatewr;
+  wire [NC-1:0] wr_transferdr;
+  wire [NC-1:0] wr_wsi;
+  wire [NC-1:0] wr_wso;
+
+  wm_tap #(
+      .NC    (NC),
+      .IDCODE(IDCODE)
+  ) u_tap (
+      .tck           (tck),
+      .trst_n        (trst_n),
+      .tms           (tms),
+      .tdi           (tdi),
+      .tdo           (tdo),
+      .tdo_en        (tdo_en),
+      .tap_own_wir   (tap_own_wir),
+      .tap_own_wdr   (tap_own_wdr),
+      .tap_own_xfr   (tap_own_xfr),
+      .tap_capture_dr(tap_capture_dr),
+      .tap_shift_dr  (tap_shift_dr),
+      .tap_update_dr (tap_update_dr),
+      .tap_segsel    (tap_segsel),
+      .chain_tdo     (chain_tdo)
+  );
+
+  wm_wsp_net #(
+      .NC(NC)
+  ) u_wsp_net (
+      .tck           (tck),
+      .trst_n        (trst_n),
+      .tap_own_wir   (tap_own_wir),
+      .tap_own_wdr   (tap_own_wdr),
+      .tap_own_xfr   (tap_own_xfr),
+      .tap_capture_dr(tap_capture_dr),
+      .tap_shift_dr  (tap_shift_dr),
+      .tap_update_dr (tap_update_dr),
+      .tap_segsel    (tap_segsel),
+      .tdi           (tdi),
+      .chain_tdo     (chain_tdo),
+      .wsp_selectwir (wsp_selectwir),
+      .wsp_shiftwr   (wsp_shiftwr),
+      .wsp_capturewr (wsp_capturewr),
+      .wsp_updatewr  (wsp_updatewr),
+      .wsp_transferdr(wsp_transferdr),
+      .wsp_wsi       (wsp_wsi),
+      .wsp_wso       (wsp_wso),
+      .wr_selectwir  (wr_selectwir),
+      .wr_shiftwr    (wr_shiftwr),
+      .wr_capturewr  (wr_capturewr),
+      .wr_updatewr   (wr_updatewr),
+      .wr_transferdr (wr_transferdr),
+      .wr_wsi        (wr_wsi),
+      .wr_wso        (wr_wso)
+  );
+
+  // Register requests, APB first
+  wire [     4:0] rq_valid;
+  wire [     4:0] rq_write;
+  wire [5*10-1:0] rq_addr;
+  wire [5*32-1:0] rq_wdata;
+  wire [     4:0] rq_grant;
+  wire [    31:0] rs_rdata;
+  wire            rs_err;
+
+  assign rq_valid[0]    = apb_rq_valid;
+  assign rq_write[0]    = apb_rq_write;
+  assign rq_addr[9:0]   = apb_rq_addr;
+  assign rq_wdata[31:0] = apb_rq_wdata;
+  assign apb_rq_grant   = rq_grant[0];
+  assign apb_rs_rdata   = rs_rdata;
+  assign apb_rs_err     = rs_err;
+
+  // Run control and controller buses
+  wire                      run_start;
+  wire [            NC-1:0] run_abort;
+  wire [      BUDGET_W-1:0] cfg_budget;
+  wire [            NM-1:0] cfg_run_sel;
+  wire [   NM*WEIGHT_W-1:0] cfg_weight;
+  wire [      NM*RES_W-1:0] sched_result;
+  wire [            NC-1:0] sched_busy;
+  wire [            NC-1:0] sched_done;
+  wire                      sched_aborted;
+  wire [            NC-1:0] sched_done_evt;
+  wire                      sched_fail_evt;
+  wire                      sched_abort_evt;
+  wire [            NC-1:0] cl_hold;
+
+  wire [         NC*16-1:0] ctrl_cfg;
+  wire [         NC*16-1:0] ctrl_pause;
+  wire [         NC*16-1:0] ctrl_diag_start;
+  wire [         NC*19-1:0] ctrl_stop_at;
+  wire [            NC-1:0] ctrl_fifo_pop;
+  wire [            NC-1:0] ctrl_readout_go;
+  wire [          NC*4-1:0] ctrl_readout_collar;
+  wire [          NC*2-1:0] ctrl_readout_window;
+  wire [         NC*19-1:0] ctrl_diag_head;
+  wire [            NC-1:0] ctrl_diag_head_valid;
+  wire [         NC*16-1:0] ctrl_diag_map;
+  wire [          NC*3-1:0] ctrl_diag_count;
+  wire [            NC-1:0] ctrl_diag_overflow;
+  wire [            NC-1:0] ctrl_diag_stopped;
+  wire [            NC-1:0] ctrl_diag_filled;
+  wire [         NC*16-1:0] ctrl_diag_dropped;
+  wire [            NC-1:0] ctrl_overflow_evt;
+  wire [            NC-1:0] ctrl_fail_evt;
+  wire [            NC-1:0] ctrl_readout_busy;
+  wire [         NC*32-1:0] ctrl_readout_data;
+  wire [          NC*3-1:0] ctrl_state;
+  wire [          NC*5-1:0] ctrl_element;
+  wire [            NC-1:0] ctrl_wrapper_abort;
+
+  wire [            NC-1:0] ctrl_busy;
+  wire [            NC-1:0] ctrl_batch_done;
+  wire [         NC*16-1:0] ctrl_batch_fail;
+  wire [            NC-1:0] ctrl_batch_early;
+  wire [            NC-1:0] ctrl_list_stop;
+  wire [            NC-1:0] ctrl_batch_start;
+  wire [         NC*16-1:0] ctrl_batch_mask;
+  wire [            NC-1:0] ctrl_abort;
+
+  // Program store fetch ports, four controllers wide
+  wire                      ps_we;
+  wire [               4:0] ps_waddr;
+  wire [              19:0] ps_wdata;
+  wire                      ps_rd;
+  wire [               4:0] ps_raddr;
+  wire [              19:0] ps_rdata;
+  wire [               3:0] fetch_req;
+  wire [4*FETCH_ADDR_W-1:0] fetch_addr;
+  wire [               3:0] fetch_gnt;
+  wire [        ELEM_W-1:0] fetch_data;
+  wire [               3:0] fetch_valid;
+
+  // Clusters
+  genvar c;
+  genvar m;
+  generate
+    for (c = 0; c < 4; c = c + 1) begin : g_cl
+      if (c < NC) begin : g_built
+        localparam integer SHAPE = wm_cl_shape(CL_SHAPE, c);
+        localparam integer NMEM = wm_cl_mems(CL_MEMS, c);
+        localparam integer FIRST = wm_cl_first(CL_MEMS, c);
+        localparam integer SFIRST = wm_cl_shape_first(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE, c);
+        localparam integer MAXS = wm_cl_max_stage(CL_STAGES, CL_MEMS, c);
+        localparam integer AW = wm_shape_aw(SHAPE);
+        localparam integer DW = wm_shape_dw(SHAPE);
+        localparam integer PPM = wm_shape_ports(SHAPE);
+        localparam integer NPORT = NMEM * PPM;
+        localparam [31:0] STAGES = CL_STAGES[c*32+:32];
+
+        wire             wrst_n = wsp_wrstn[c] & trst_n;
+        wire             wr_safe;
+        wire             wr_clamp;
+        wire             wr_intest;
+        wire [NPORT-1:0] wr_upd;
+        wire [     71:0] wr_intest_data;
+        wire [      3:0] wr_intest_collar;
+        wire             wr_intest_select;
+        wire [     71:0] wr_intest_resp;
+        wire             wr_req;
+        wire             wr_write;
+        wire [      9:0] wr_addr;
+        wire [     31:0] wr_wdata;
+        wire             wr_ack;
+        wire [     31:0] wr_rdata;
+        wire             wr_err;
+        wire [      2:0] hold_modes;
+        wire [NPORT-1:0] clamp_upd;
+
+        // Wrapper
+        wm_wrapper #(
+            .SHAPE(SHAPE),
+            .NMEM (NMEM)
+        ) u_wrapper (
+            .tck             (tck),
+            .wrst_n          (wrst_n),
+            .selectwir       (wr_selectwir[c]),
+            .shiftwr         (wr_shiftwr[c]),
+            .capturewr       (wr_capturewr[c]),
+            .updatewr        (wr_updatewr[c]),
+            .transferdr      (wr_transferdr[c]),
+            .wsi             (wr_wsi[c]),
+            .wso             (wr_wso[c]),
+            .wr_safe         (wr_safe),
+            .wr_clamp        (wr_clamp),
+            .wr_intest       (wr_intest),
+            .wr_upd          (wr_upd),
+            .wr_intest_data  (wr_intest_data),
+            .wr_intest_collar(wr_intest_collar),
+            .wr_intest_select(wr_intest_select),
+            .wr_intest_resp  (wr_intest_resp),
+            .core_rst_n      (rst_n),
+            .wr_req          (wr_req),
+            .wr_write        (wr_write),
+            .wr_addr         (wr_addr),
+            .wr_wdata        (wr_wdata),
+            .wr_ack          (wr_ack),
+            .wr_rdata        (wr_rdata),
+            .wr_err          (wr_err)
+        );
+
+        // Register crossing
+        wm_reg_xing u_reg_xing (
+            .clk        (clk),
+            .rst_n      (srst_n),
+            .req_async  (wr_req),
+            .write_async(wr_write),
+            .addr_async (wr_addr),
+            .wdata_async(wr_wdata),
+            .ack        (wr_ack),
+            .rdata      (wr_rdata),
+            .err        (wr_err),
+            .rq_valid   (rq_valid[1+c]),
+            .rq_write   (rq_write[1+c]),
+            .rq_addr    (rq_addr[(1+c)*10+:10]),
+            .rq_wdata   (rq_wdata[(1+c)*32+:32]),
+            .rq_grant   (rq_grant[1+c]),
+            .rs_rdata   (rs_rdata),
+            .rs_err     (rs_err)
+        );
+
+        // Synchronize hold modes and clamp bits
+        wm_sync2 #(
+            .WIDTH      (3),
+            .RESET_VALUE(3'b000)
+        ) u_mode_sync (
+            .clk  (clk),
+            .rst_n(srst_n),
+            .d    ({wr_intest, wr_clamp, wr_safe}),
+            .q    (hold_modes)
+        );
+
+        wm_sync2 #(
+            .WIDTH      (NPORT),
+            .RESET_VALUE({NPORT{1'b0}})
+        ) u_upd_sync (
+            .clk  (clk),
+            .rst_n(srst_n),
+            .d    (wr_upd),
+            .q    (clamp_upd)
+        );
+
+        assign cl_hold[c] = |hold_modes;
+
+        // Controller
+        wire [             1:0] sp_op;
+        wire [            10:0] sp_addr;
+        wire                    sp_x;
+        wire                    sp_y;
+        wire [           127:0] iosel;
+        wire [            15:0] ret_fail;
+        wire [        NMEM-1:0] spine_ret_fail;
+        wire [ NMEM*(4+AW)-1:0] tap_word;
+        wire [        NMEM-1:0] col_fail;
+        wire [            15:0] cfg_s = ctrl_cfg[c*16+:16];
+        wire                    ctrl_fetch_req;
+        wire [FETCH_ADDR_W-1:0] ctrl_fetch_addr;
+
+        wm_ctrl #(
+            .SHAPE(SHAPE),
+            .NMEM (NMEM),
+            .MAXS (MAXS)
+        ) u_ctrl (
+            .clk             (clk),
+            .rst_n           (srst_n),
+            .cfg_algo        (cfg_s[CFG_ALGO_LSB+:ALGO_W]),
+            .cfg_order       (cfg_s[CFG_ORDER_LSB+:2]),
+            .cfg_bg          (cfg_s[CFG_BG_LSB+:2]),
+            .cfg_stop_on_fail(cfg_s[CFG_STOP_ON_FAIL_BIT]),
+            .cfg_stop_at_en  (cfg_s[CFG_STOP_AT_EN_BIT]),
+            .cfg_pause_shift (cfg_s[CFG_PAUSE_SHIFT_LSB+:4]),
+            .cfg_pause       (ctrl_pause[c*16+:16]),
+            .cfg_diag_start  (ctrl_diag_start[c*16+:16]),
+            .cfg_stop_at     (ctrl_stop_at[c*19+:19]),
+            .run_start       (run_start),
+            .batch_start     (ctrl_batch_start[c]),
+            .batch_mask      (ctrl_batch_mask[c*16+:16]),
+            .abort           (ctrl_abort[c]),
+            .hold            (cl_hold[c]),
+            .batch_done      (ctrl_batch_done[c]),
+            .batch_fail      (ctrl_batch_fail[c*16+:16]),
+            .batch_early     (ctrl_batch_early[c]),
+            .list_stop       (ctrl_list_stop[c]),
+            .busy            (ctrl_busy[c]),
+            .state           (ctrl_state[c*3+:3]),
+            .element         (ctrl_element[c*5+:5]),
+            .wrapper_abort   (ctrl_wrapper_abort[c]),
+            .fetch_req       (ctrl_fetch_req),
+            .fetch_addr      (ctrl_fetch_addr),
+            .fetch_gnt       (fetch_gnt[c]),
+            .fetch_valid     (fetch_valid[c]),
+            .fetch_data      (fetch_data),
+            .sp_op           (sp_op),
+            .sp_addr         (sp_addr),
+            .sp_x            (sp_x),
+            .sp_y            (sp_y),
+            .iosel           (iosel),
+            .ret_fail        (ret_fail),
+            .fifo_pop        (ctrl_fifo_pop[c]),
+            .diag_head       (ctrl_diag_head[c*19+:19]),
+            .diag_head_valid (ctrl_diag_head_valid[c]),
+            .diag_map        (ctrl_diag_map[c*16+:16]),
+            .diag_count      (ctrl_diag_count[c*3+:3]),
+            .diag_overflow   (ctrl_diag_overflow[c]),
+            .diag_stopped    (ctrl_diag_stopped[c]),
+            .diag_filled     (ctrl_diag_filled[c]),
+            .diag_dropped    (ctrl_diag_dropped[c*16+:16]),
+            .overflow_evt    (ctrl_overflow_evt[c]),
+            .fail_evt        (ctrl_fail_evt[c]),
+            .readout_go      (ctrl_readout_go[c]),
+            .readout_collar  (ctrl_readout_collar[c*4+:4]),
+            .readout_window  (ctrl_readout_window[c*2+:2]),
+            .readout_busy    (ctrl_readout_busy[c]),
+            .readout_data    (ctrl_readout_data[c*32+:32])
+        );
+
+        assign fetch_req[c]                             = ctrl_fetch_req;
+        assign fetch_addr[c*FETCH_ADDR_W+:FETCH_ADDR_W] = ctrl_fetch_addr;
+
+        if (NMEM < 16) begin : g_ret_pad
+          assign ret_fail = {{(16 - NMEM) {1'b0}}, spine_ret_fail};
+        end else begin : g_ret_full
+          assign ret_fail = spine_ret_fail;
+        end
+
+        // Drop issue bits the shape does not use
+        if (DW < MAX_DW) begin : g_iosel_pad
+          wire [MAX_DW-DW-1:0] iosel_unused = iosel[MAX_DW-1:DW];
+        end
+
+        if (AW < MAX_AW) begin : g_addr_pad
+          wire [MAX_AW-AW-1:0] addr_unused = sp_addr[MAX_AW-1:AW];
+        end
+
+        // Spine
+        wm_spine #(
+            .NMEM  (NMEM),
+            .AW    (AW),
+            .STAGES(STAGES)
+        ) u_spine (
+            .clk     (clk),
+            .rst_n   (srst_n),
+            .sp_op   (sp_op),
+            .sp_addr (sp_addr[AW-1:0]),
+            .sp_x    (sp_x),
+            .sp_y    (sp_y),
+            .tap_word(tap_word),
+            .col_fail(col_fail),
+            .ret_fail(spine_ret_fail)
+        );
+
+        // Collars of the cluster's shape
+        if (SHAPE == SHAPE_S72) begin : g_s72
+          wire    [NMEM*72-1:0] intest_resp;
+          reg     [       71:0] intest_or;
+          integer               k;
+
+          for (m = 0; m < NMEM; m = m + 1) begin : g_mem
+            localparam integer G = SFIRST + m;
+            wm_collar_s72 u_collar (
+                .clk          (clk),
+                .rst_n        (srst_n),
+                .sp_word      (tap_word[m*(4+AW)+:(4+AW)]),
+                .col_index    (m[3:0]),
+                .iosel        (iosel[DW-1:0]),
+                .hold_safe    (hold_modes[0]),
+                .hold_clamp   (hold_modes[1]),
+                .hold_intest  (hold_modes[2]),
+                .clamp_en     (clamp_upd[m*PPM+:PPM]),
+                .col_fail     (col_fail[m]),
+                .test_active  (test_active[FIRST+m]),
+                .f_me         (f72_me[G]),
+                .f_we         (f72_we[G]),
+                .f_addr       (f72_addr[G*S72_AW+:S72_AW]),
+                .f_wdata      (f72_wdata[G*S72_FDW+:S72_FDW]),
+                .f_rdata      (f72_rdata[G*S72_FDW+:S72_FDW]),
+                .f_sec        (f72_sec[G]),
+                .f_ded        (f72_ded[G]),
+                .m_me         (m72_me[G]),
+                .m_cken       (m72_cken[G]),
+                .m_we         (m72_we[G]),
+                .m_addr       (m72_addr[G*S72_AW+:S72_AW]),
+                .m_din        (m72_din[G*S72_DW+:S72_DW]),
+                .m_dout       (m72_dout[G*S72_DW+:S72_DW]),
+                .m_rr_valid   (m72_rr_valid[G*S72_SPARE_ROWS+:S72_SPARE_ROWS]),
+                .m_rr_addr    (m72_rr_addr[G*S72_SPARE_ROWS*S72_ROW_W+:S72_SPARE_ROWS*S72_ROW_W]),
+                .m_cr_valid   (m72_cr_valid[G*S72_SPARE_COLS+:S72_SPARE_COLS]),
+                .m_cr_io      (m72_cr_io[G*S72_SPARE_COLS*IO_IDX_W+:S72_SPARE_COLS*IO_IDX_W]),
+                .intest_sel   (wr_intest & (wr_intest_collar == m)),
+                .intest_data  (wr_intest_data),
+                .intest_select(wr_intest_select),
+                .intest_resp  (intest_resp[m*72+:72])
+            );
+          end
+
+          // Combine INTEST responses, each collar gates its own
+          always @(*) begin
+            intest_or = 72'd0;
+            for (k = 0; k < NMEM; k = k + 1) intest_or = intest_or | intest_resp[k*72+:72];
+          end
+
+          assign wr_intest_resp = intest_or;
+        end else begin : g_no_intest
+          wire [72+4+1-1:0] intest_unused = {wr_intest_data, wr_intest_collar, wr_intest_select};
+          assign wr_intest_resp = 72'd0;
+        end
+
+        if (SHAPE == SHAPE_T128) begin : g_t128
+          for (m = 0; m < NMEM; m = m + 1) begin : g_mem
+            localparam integer G = SFIRST + m;
+            wm_collar_t128 u_collar (
+                .clk(clk),
+                .rst_n(srst_n),
+                .sp_word(tap_word[m*(4+AW)+:(4+AW)]),
+                .col_index(m[3:0]),
+                .iosel(iosel[DW-1:0]),
+                .hold_safe(hold_modes[0]),
+                .hold_clamp(hold_modes[1]),
+                .hold_intest(hold_modes[2]),
+                .clamp_en(clamp_upd[m*PPM+:PPM]),
+                .col_fail(col_fail[m]),
+                .test_active(test_active[FIRST+m]),
+                .f_re(f128_re[G]),
+                .f_raddr(f128_raddr[G*T128_AW+:T128_AW]),
+                .f_rdata(f128_rdata[G*T128_DW+:T128_DW]),
+                .f_we(f128_we[G]),
+                .f_waddr(f128_waddr[G*T128_AW+:T128_AW]),
+                .f_wdata(f128_wdata[G*T128_DW+:T128_DW]),
+                .m_re(m128_re[G]),
+                .m_rcken(m128_rcken[G]),
+                .m_raddr(m128_raddr[G*T128_AW+:T128_AW]),
+                .m_dout(m128_dout[G*T128_DW+:T128_DW]),
+                .m_we(m128_we[G]),
+                .m_wcken(m128_wcken[G]),
+                .m_waddr(m128_waddr[G*T128_AW+:T128_AW]),
+                .m_din(m128_din[G*T128_DW+:T128_DW]),
+                .m_rr_valid(m128_rr_valid[G*T128_SPARE_ROWS+:T128_SPARE_ROWS]),
+                .m_rr_addr(m128_rr_addr[G*T128_SPARE_ROWS*T128_ROW_W+:T128_SPARE_ROWS*T128_ROW_W]),
+                .m_cr_valid(m128_cr_valid[G*T128_SPARE_COLS+:T128_SPARE_COLS]),
+                .m_cr_io(m128_cr_io[G*T128_SPARE_COLS*IO_IDX_W+:T128_SPARE_COLS*IO_IDX_W])
+            );
+          end
+        end
+
+        if (SHAPE == SHAPE_S32) begin : g_s32
+          for (m = 0; m < NMEM; m = m + 1) begin : g_mem
+            localparam integer G = SFIRST + m;
+            wm_collar_s32 u_collar (
+                .clk        (clk),
+                .rst_n      (srst_n),
+                .sp_word    (tap_word[m*(4+AW)+:(4+AW)]),
+                .col_index  (m[3:0]),
+                .iosel      (iosel[DW-1:0]),
+                .hold_safe  (hold_modes[0]),
+                .hold_clamp (hold_modes[1]),
+                .hold_intest(hold_modes[2]),
+                .clamp_en   (clamp_upd[m*PPM+:PPM]),
+                .col_fail   (col_fail[m]),
+                .test_active(test_active[FIRST+m]),
+                .f_me       (f32_me[G]),
+                .f_we       (f32_we[G]),
+                .f_addr     (f32_addr[G*S32_AW+:S32_AW]),
+                .f_wdata    (f32_wdata[G*S32_DW+:S32_DW]),
+                .f_rdata    (f32_rdata[G*S32_DW+:S32_DW]),
+                .m_me       (m32_me[G]),
+                .m_cken     (m32_cken[G]),
+                .m_we       (m32_we[G]),
+                .m_addr     (m32_addr[G*S32_AW+:S32_AW]),
+                .m_din      (m32_din[G*S32_DW+:S32_DW]),
+                .m_dout     (m32_dout[G*S32_DW+:S32_DW])
+            );
+          end
+        end
+      end else begin : g_absent
+        assign fetch_req[c]                             = 1'b0;
+        assign fetch_addr[c*FETCH_ADDR_W+:FETCH_ADDR_W] = {FETCH_ADDR_W{1'b0}};
+        assign rq_valid[1+c]                            = 1'b0;
+        assign rq_write[1+c]                            = 1'b0;
+        assign rq_addr[(1+c)*10+:10]                    = 10'd0;
+        assign rq_wdata[(1+c)*32+:32]                   = 32'd0;
+        wire absent_unused = rq_grant[1+c] | fetch_gnt[c] | fetch_valid[c];
+      end
+    end
+  endgenerate
+
+  // Program store
+  wm_prog_store u_prog_store (
+      .clk        (clk),
+      .rst_n      (srst_n),
+      .ps_we      (ps_we),
+      .ps_waddr   (ps_waddr),
+      .ps_wdata   (ps_wdata),
+      .ps_rd      (ps_rd),
+      .ps_raddr   (ps_raddr),
+      .ps_rdata   (ps_rdata),
+      .fetch_req  (fetch_req),
+      .fetch_addr (fetch_addr),
+      .fetch_gnt  (fetch_gnt),
+      .fetch_data (fetch_data),
+      .fetch_valid(fetch_valid)
+  );
+
+  // Register map
+  wm_regmap #(
+      .NC     (NC),
+      .NM     (NM),
+      .CL_MEMS(CL_MEMS)
+  ) u_regmap (
+      .clk                 (clk),
+      .rst_n               (srst_n),
+      .rq_valid            (rq_valid),
+      .rq_write            (rq_write),
+      .rq_addr             (rq_addr),
+      .rq_wdata            (rq_wdata),
+      .rq_grant            (rq_grant),
+      .rs_rdata            (rs_rdata),
+      .rs_err              (rs_err),
+      .run_start           (run_start),
+      .run_abort           (run_abort),
+      .cfg_budget          (cfg_budget),
+      .cfg_run_sel         (cfg_run_sel),
+      .cfg_weight          (cfg_weight),
+      .sched_result        (sched_result),
+      .sched_busy          (sched_busy),
+      .sched_done          (sched_done),
+      .sched_aborted       (sched_aborted),
+      .sched_done_evt      (sched_done_evt),
+      .sched_fail_evt      (sched_fail_evt),
+      .sched_abort_evt     (sched_abort_evt),
+      .repair_ready        (repair_ready_q),
+      .fuse_busy           (1'b0),
+      .cl_hold             (cl_hold),
+      .ps_we               (ps_we),
+      .ps_waddr            (ps_waddr),
+      .ps_wdata            (ps_wdata),
+      .ps_rd               (ps_rd),
+      .ps_raddr            (ps_raddr),
+      .ps_rdata            (ps_rdata),
+      .ctrl_cfg            (ctrl_cfg),
+      .ctrl_pause          (ctrl_pause),
+      .ctrl_diag_start     (ctrl_diag_start),
+      .ctrl_stop_at        (ctrl_stop_at),
+      .ctrl_fifo_pop       (ctrl_fifo_pop),
+      .ctrl_readout_go     (ctrl_readout_go),
+      .ctrl_readout_collar (ctrl_readout_collar),
+      .ctrl_readout_window (ctrl_readout_window),
+      .ctrl_diag_head      (ctrl_diag_head),
+      .ctrl_diag_head_valid(ctrl_diag_head_valid),
+      .ctrl_diag_map       (ctrl_diag_map),
+      .ctrl_diag_count     (ctrl_diag_count),
+      .ctrl_diag_overflow  (ctrl_diag_overflow),
+      .ctrl_diag_stopped   (ctrl_diag_stopped),
+      .ctrl_diag_filled    (ctrl_diag_filled),
+      .ctrl_diag_dropped   (ctrl_diag_dropped),
+      .ctrl_overflow_evt   (ctrl_overflow_evt),
+      .ctrl_readout_busy   (ctrl_readout_busy),
+      .ctrl_readout_data   (ctrl_readout_data),
+      .ctrl_state          (ctrl_state),
+      .ctrl_element        (ctrl_element),
+      .ctrl_wrapper_abort  (ctrl_wrapper_abort),
+      .irq                 (irq)
+  );
+
+  // Scheduler
+  wm_sched #(
+      .NC     (NC),
+      .NM     (NM),
+      .CL_MEMS(CL_MEMS)
+  ) u_sched (
+      .clk             (clk),
+      .rst_n           (srst_n),
+      .run_start       (run_start),
+      .run_abort       (run_abort),
+      .cl_hold         (cl_hold),
+      .cfg_budget      (cfg_budget),
+      .cfg_run_sel     (cfg_run_sel),
+      .cfg_weight      (cfg_weight),
+      .ctrl_busy       (ctrl_busy),
+      .ctrl_batch_done (ctrl_batch_done),
+      .ctrl_batch_fail (ctrl_batch_fail),
+      .ctrl_batch_early(ctrl_batch_early),
+      .ctrl_list_stop  (ctrl_list_stop),
+      .ctrl_batch_start(ctrl_batch_start),
+      .ctrl_batch_mask (ctrl_batch_mask),
+      .ctrl_abort      (ctrl_abort),
+      .sched_result    (sched_result),
+      .sched_busy      (sched_busy),
+      .sched_done      (sched_done),
+      .sched_aborted   (sched_aborted),
+      .sched_done_evt  (sched_done_evt),
+      .sched_fail_evt  (sched_fail_evt),
+      .sched_abort_evt (sched_abort_evt)
+  );
+
+  wire [NC-1:0] fail_evt_unused = ctrl_fail_evt;
+
+endmodule
