@@ -1,0 +1,342 @@
+// Collar and spine checkers
+
+module wm_collar_single_sva #(
+    parameter int AW  = 11,
+    parameter int FDW = 64
+) (
+    input logic           clk,
+    input logic           rst_n,
+    input logic           test_active,
+    input logic           col_en,
+    input logic           col_rd,
+    input logic           col_wr,
+    input logic           hold_safe,
+    input logic           hold_clamp,
+    input logic           hold_intest,
+    input logic           clamp_en,
+    input logic           col_fail,
+    input logic           f_me,
+    input logic           f_we,
+    input logic [ AW-1:0] f_addr,
+    input logic [FDW-1:0] f_rdata,
+    input logic           f_flags,
+    input logic           m_me,
+    input logic           m_cken,
+    input logic           m_we,
+    input logic [ AW-1:0] m_addr
+);
+
+  logic held;
+  logic clamp_only;
+
+  assign held       = hold_safe || hold_clamp || hold_intest;
+  assign clamp_only = hold_clamp && !hold_safe && !hold_intest;
+
+  // Isolation
+  a_isolated_when_held_or_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) test_active == (col_en || held))
+  else $error("test_active does not follow the batch enable and the wrapper holds");
+
+  a_safe_functional_outputs :
+  assert property (@(posedge clk) disable iff (!rst_n) test_active |-> f_rdata == '0 && !f_flags)
+  else $error("functional outputs not at the safe value while isolated");
+
+  a_no_functional_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      test_active && m_me |-> (!held && (col_rd || col_wr)) || (clamp_only && clamp_en))
+  else $error("macro enabled by a functional request while isolated");
+
+  a_no_functional_write :
+  assert property (@(posedge clk) disable iff (!rst_n) test_active && m_we |-> !held && col_wr)
+  else $error("macro write enable without a test write while isolated");
+
+  // Wrapper holds
+  a_safe_enables_low :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_safe || hold_intest |-> !m_me && !m_we)
+  else $error("macro enabled under SAFE or INTEST");
+
+  a_clamp_enables :
+  assert property (@(posedge clk) disable iff (!rst_n) clamp_only |-> m_me == clamp_en && !m_we)
+  else $error("clamped enable does not follow the update bit");
+
+  a_clock_gate_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cken == m_me)
+  else $error("clock-gate enable differs from the macro enable");
+
+  // Functional pass-through
+  a_functional_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !test_active |-> m_me == f_me && m_we == f_we && m_addr == f_addr)
+  else $error("functional request not passed to the macro outside test");
+
+  // Fail only from a batch collar
+  a_fail_in_batch :
+  assert property (@(posedge clk) disable iff (!rst_n) col_fail |-> $past(col_en, 2))
+  else $error("fail bit raised by a collar outside the batch");
+
+endmodule
+
+module wm_collar_t128_sva #(
+    parameter int AW = 9,
+    parameter int DW = 128
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          test_active,
+    input logic          col_en,
+    input logic          col_rd,
+    input logic          col_wr,
+    input logic          hold_safe,
+    input logic          hold_clamp,
+    input logic          hold_intest,
+    input logic [   1:0] clamp_en,
+    input logic          col_fail,
+    input logic          f_re,
+    input logic [AW-1:0] f_raddr,
+    input logic [DW-1:0] f_rdata,
+    input logic          f_we,
+    input logic [AW-1:0] f_waddr,
+    input logic          m_re,
+    input logic          m_rcken,
+    input logic [AW-1:0] m_raddr,
+    input logic          m_we,
+    input logic          m_wcken,
+    input logic [AW-1:0] m_waddr
+);
+
+  logic held;
+  logic clamp_only;
+
+  assign held       = hold_safe || hold_clamp || hold_intest;
+  assign clamp_only = hold_clamp && !hold_safe && !hold_intest;
+
+  // Isolation
+  a_isolated_when_held_or_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) test_active == (col_en || held))
+  else $error("test_active does not follow the batch enable and the wrapper holds");
+
+  a_safe_functional_outputs :
+  assert property (@(posedge clk) disable iff (!rst_n) test_active |-> f_rdata == '0)
+  else $error("functional read data not at the safe value while isolated");
+
+  a_no_functional_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      test_active && m_re |-> (!held && col_rd) || (clamp_only && clamp_en[0]))
+  else $error("read port enabled by a functional request while isolated");
+
+  a_no_functional_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      test_active && m_we |-> (!held && col_wr) || (clamp_only && clamp_en[1]))
+  else $error("write port enabled by a functional request while isolated");
+
+  // One test op per cycle
+  a_one_port_in_test :
+  assert property (@(posedge clk) disable iff (!rst_n) test_active && !held |-> !(m_re && m_we))
+  else $error("read and write port enabled together by test ops");
+
+  // Wrapper holds
+  a_safe_enables_low :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_safe || hold_intest |-> !m_re && !m_we)
+  else $error("macro enabled under SAFE or INTEST");
+
+  a_clamp_enables :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clamp_only |-> m_re == clamp_en[0] && m_we == clamp_en[1])
+  else $error("clamped enables do not follow the update bits");
+
+  a_clock_gate_enables :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rcken == m_re && m_wcken == m_we)
+  else $error("clock-gate enable differs from the port enable");
+
+  // Functional pass-through
+  a_functional_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !test_active |-> m_re == f_re && m_raddr == f_raddr && m_we == f_we && m_waddr == f_waddr)
+  else $error("functional request not passed to the macro outside test");
+
+  // Fail only from a batch collar
+  a_fail_in_batch :
+  assert property (@(posedge clk) disable iff (!rst_n) col_fail |-> $past(col_en, 2))
+  else $error("fail bit raised by a collar outside the batch");
+
+endmodule
+
+module wm_collar_intest_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        intest_sel,
+    input logic [71:0] intest_resp
+);
+
+  // Response only from the chosen collar
+  a_response_gated :
+  assert property (@(posedge clk) disable iff (!rst_n) !intest_sel |-> intest_resp == '0)
+  else $error("INTEST response driven by a collar that is not chosen");
+
+endmodule
+
+module wm_spine_sva #(
+    parameter int          NMEM   = 1,
+    parameter int          AW     = 11,
+    parameter logic [31:0] STAGES = 32'h0
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [            1:0] sp_op,
+    input logic [NMEM*(4+AW)-1:0] tap_word,
+    input logic [       NMEM-1:0] col_fail,
+    input logic [       NMEM-1:0] ret_fail
+);
+
+  localparam int WORD_W = 4 + AW;
+
+  function automatic int stage_count(int index);
+    return int'((STAGES >> (2 * index)) & 3) + 1;
+  endfunction
+
+  function automatic int max_stage_count();
+    int result = 1;
+    for (int index = 0; index < NMEM; index++) begin
+      if (stage_count(index) > result) result = stage_count(index);
+    end
+    return result;
+  endfunction
+
+  localparam int LAST_STAGE = max_stage_count();
+
+  // Count cycles since reset so that $past never reaches into reset
+  int unsigned cycles_out_of_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycles_out_of_reset <= 0;
+    else if (cycles_out_of_reset < 16) cycles_out_of_reset <= cycles_out_of_reset + 1;
+  end
+
+  for (genvar m = 0; m < NMEM; m++) begin : g_collar
+    localparam int S = stage_count(m);
+    localparam int RETURN_DEPTH = LAST_STAGE - S + 1;
+
+    // Forward latency to the tap: S - 1 stages
+    if (S == 1) begin : g_issue_tap
+      a_tap_op :
+      assert property (@(posedge clk) disable iff (!rst_n) tap_word[m*WORD_W+AW+2+:2] == sp_op)
+      else $error("collar %0d tap does not show the issue register", m);
+    end else begin : g_stage_tap
+      a_tap_op :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cycles_out_of_reset >= S - 1 |-> tap_word[m*WORD_W+AW+2+:2] == $past(
+          sp_op, S - 1
+      ))
+      else $error("collar %0d tap op is not the op issued %0d cycles before", m, S - 1);
+    end
+
+    // Return latency: L - S delay flops plus the return register
+    a_return_latency :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cycles_out_of_reset >= RETURN_DEPTH |-> ret_fail[m] == $past(
+        col_fail[m], RETURN_DEPTH
+    ))
+    else $error("collar %0d fail does not return after %0d cycles", m, RETURN_DEPTH);
+  end
+
+endmodule
+
+bind wm_collar_s72 wm_collar_single_sva #(
+    .AW (11),
+    .FDW(64)
+) u_collar_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .test_active(test_active),
+    .col_en     (u_test.col_en_q),
+    .col_rd     (u_test.col_rd_q),
+    .col_wr     (u_test.col_wr_q),
+    .hold_safe  (hold_safe),
+    .hold_clamp (hold_clamp),
+    .hold_intest(hold_intest),
+    .clamp_en   (clamp_en[0]),
+    .col_fail   (col_fail),
+    .f_me       (f_me),
+    .f_we       (f_we),
+    .f_addr     (f_addr),
+    .f_rdata    (f_rdata),
+    .f_flags    (f_sec || f_ded),
+    .m_me       (m_me),
+    .m_cken     (m_cken),
+    .m_we       (m_we),
+    .m_addr     (m_addr)
+);
+
+bind wm_collar_s72 wm_collar_intest_sva u_intest_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .intest_sel (intest_sel),
+    .intest_resp(intest_resp)
+);
+
+bind wm_collar_s32 wm_collar_single_sva #(
+    .AW (8),
+    .FDW(32)
+) u_collar_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .test_active(test_active),
+    .col_en     (u_test.col_en_q),
+    .col_rd     (u_test.col_rd_q),
+    .col_wr     (u_test.col_wr_q),
+    .hold_safe  (hold_safe),
+    .hold_clamp (hold_clamp),
+    .hold_intest(hold_intest),
+    .clamp_en   (clamp_en[0]),
+    .col_fail   (col_fail),
+    .f_me       (f_me),
+    .f_we       (f_we),
+    .f_addr     (f_addr),
+    .f_rdata    (f_rdata),
+    .f_flags    (1'b0),
+    .m_me       (m_me),
+    .m_cken     (m_cken),
+    .m_we       (m_we),
+    .m_addr     (m_addr)
+);
+
+bind wm_collar_t128 wm_collar_t128_sva #(
+    .AW(9),
+    .DW(128)
+) u_collar_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .test_active(test_active),
+    .col_en     (u_test.col_en_q),
+    .col_rd     (u_test.col_rd_q),
+    .col_wr     (u_test.col_wr_q),
+    .hold_safe  (hold_safe),
+    .hold_clamp (hold_clamp),
+    .hold_intest(hold_intest),
+    .clamp_en   (clamp_en),
+    .col_fail   (col_fail),
+    .f_re       (f_re),
+    .f_raddr    (f_raddr),
+    .f_rdata    (f_rdata),
+    .f_we       (f_we),
+    .f_waddr    (f_waddr),
+    .m_re       (m_re),
+    .m_rcken    (m_rcken),
+    .m_raddr    (m_raddr),
+    .m_we       (m_we),
+    .m_wcken    (m_wcken),
+    .m_waddr    (m_waddr)
+);
+
+bind wm_spine wm_spine_sva #(
+    .NMEM  (NMEM),
+    .AW    (AW),
+    .STAGES(STAGES)
+) u_spine_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .sp_op   (sp_op),
+    .tap_word(tap_word),
+    .col_fail(col_fail),
+    .ret_fail(ret_fail)
+);

@@ -1,0 +1,79 @@
+// S32 collar
+
+module wm_collar_s32 (
+    input         clk,
+    input         rst_n,
+    input  [11:0] sp_word,
+    input  [ 3:0] col_index,
+    input  [31:0] iosel,
+    input         hold_safe,
+    input         hold_clamp,
+    input         hold_intest,
+    input  [ 0:0] clamp_en,
+    output        col_fail,
+    output        test_active,
+
+    // Functional port
+    input         f_me,
+    input         f_we,
+    input  [ 7:0] f_addr,
+    input  [31:0] f_wdata,
+    output [31:0] f_rdata,
+
+    // Macro port
+    output        m_me,
+    output        m_cken,
+    output        m_we,
+    output [ 7:0] m_addr,
+    output [31:0] m_din,
+    input  [31:0] m_dout
+);
+
+  `include "wm_shapes.vh"
+
+  wire              col_held;
+  wire              col_en;
+  wire              col_clamp_me;
+  wire              test_rd;
+  wire              test_wr;
+  wire [S32_AW-1:0] test_addr;
+  wire [S32_DW-1:0] test_data;
+
+  // Combine wrapper holds
+  assign col_held     = hold_safe || hold_clamp || hold_intest;
+  assign col_clamp_me = hold_clamp && !hold_safe && !hold_intest && clamp_en[0];
+  assign test_active  = col_en || col_held;
+
+  // Test path
+  wm_collar_test #(
+      .AW        (S32_AW),
+      .DW        (S32_DW),
+      .CLASS_MASK(S32_CLASS_MASK)
+  ) u_test (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sp_word        (sp_word),
+      .col_index      (col_index),
+      .iosel          (iosel),
+      .held           (col_held),
+      .read_port_other(test_wr || col_clamp_me),
+      .m_dout         (m_dout),
+      .col_en         (col_en),
+      .test_rd        (test_rd),
+      .test_wr        (test_wr),
+      .test_addr      (test_addr),
+      .test_data      (test_data),
+      .col_fail       (col_fail)
+  );
+
+  // Drive the macro port
+  assign m_me    = test_active ? (test_rd || test_wr || col_clamp_me) : f_me;
+  assign m_cken  = m_me;
+  assign m_we    = test_active ? test_wr : f_we;
+  assign m_addr  = test_active ? test_addr : f_addr;
+  assign m_din   = test_active ? test_data : f_wdata;
+
+  // Hold functional read data at zero while isolated
+  assign f_rdata = test_active ? {S32_DW{1'b0}} : m_dout;
+
+endmodule

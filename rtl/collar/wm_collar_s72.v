@@ -1,0 +1,131 @@
+// S72 collar
+
+module wm_collar_s72 (
+    input         clk,
+    input         rst_n,
+    input  [14:0] sp_word,
+    input  [ 3:0] col_index,
+    input  [71:0] iosel,
+    input         hold_safe,
+    input         hold_clamp,
+    input         hold_intest,
+    input  [ 0:0] clamp_en,
+    output        col_fail,
+    output        test_active,
+
+    // Functional port
+    input         f_me,
+    input         f_we,
+    input  [10:0] f_addr,
+    input  [63:0] f_wdata,
+    output [63:0] f_rdata,
+    output        f_sec,
+    output        f_ded,
+
+    // Macro port
+    output        m_me,
+    output        m_cken,
+    output        m_we,
+    output [10:0] m_addr,
+    output [71:0] m_din,
+    input  [71:0] m_dout,
+    output [ 1:0] m_rr_valid,
+    output [17:0] m_rr_addr,
+    output [ 1:0] m_cr_valid,
+    output [13:0] m_cr_io,
+
+    // INTEST stimulus and response
+    input         intest_sel,
+    input  [71:0] intest_data,
+    input         intest_select,
+    output [71:0] intest_resp
+);
+
+  `include "wm_shapes.vh"
+
+  localparam integer FLAG_PAD_W = S72_DW - S72_FDW - 2;
+
+  wire               col_held;
+  wire               col_en;
+  wire               col_clamp_me;
+  wire               test_rd;
+  wire               test_wr;
+  wire [ S72_AW-1:0] test_addr;
+  wire [ S72_DW-1:0] test_data;
+  wire               intest_on;
+  wire [S72_FDW-1:0] enc_data;
+  wire [ S72_DW-1:0] enc_code;
+  wire [ S72_DW-1:0] dec_code;
+  wire [S72_FDW-1:0] dec_data;
+  wire               dec_sec;
+  wire               dec_ded;
+
+  // Combine wrapper holds
+  assign col_held     = hold_safe || hold_clamp || hold_intest;
+  assign col_clamp_me = hold_clamp && !hold_safe && !hold_intest && clamp_en[0];
+  assign test_active  = col_en || col_held;
+
+  // Test path
+  wm_collar_test #(
+      .AW        (S72_AW),
+      .DW        (S72_DW),
+      .CLASS_MASK(S72_CLASS_MASK)
+  ) u_test (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sp_word        (sp_word),
+      .col_index      (col_index),
+      .iosel          (iosel),
+      .held           (col_held),
+      .read_port_other(test_wr || col_clamp_me),
+      .m_dout         (m_dout),
+      .col_en         (col_en),
+      .test_rd        (test_rd),
+      .test_wr        (test_wr),
+      .test_addr      (test_addr),
+      .test_data      (test_data),
+      .col_fail       (col_fail)
+  );
+
+  // Select the INTEST stimulus only once the hold is in effect. The tck-domain select alone
+  // would switch the encoder under functional writes for the two or three cycles the mode
+  // takes to cross, and both selects are static while a capture samples the response.
+  assign intest_on = intest_sel && hold_intest;
+  assign enc_data  = intest_on ? intest_data[S72_FDW-1:0] : f_wdata;
+  assign dec_code  = intest_on ? intest_data : m_dout;
+
+  wm_secded_enc u_enc (
+      .data(enc_data),
+      .code(enc_code)
+  );
+
+  wm_secded_dec u_dec (
+      .code(dec_code),
+      .data(dec_data),
+      .sec (dec_sec),
+      .ded (dec_ded)
+  );
+
+  // Drive the macro port
+  assign m_me = test_active ? (test_rd || test_wr || col_clamp_me) : f_me;
+  assign m_cken = m_me;
+  assign m_we = test_active ? test_wr : f_we;
+  assign m_addr = test_active ? test_addr : f_addr;
+  assign m_din = test_active ? test_data : enc_code;
+
+  // Hold functional outputs at zero while isolated
+  assign f_rdata = test_active ? {S72_FDW{1'b0}} : dec_data;
+  assign f_sec = !test_active && dec_sec;
+  assign f_ded = !test_active && dec_ded;
+
+  // Return the INTEST response
+  assign intest_resp = !intest_sel ? {S72_DW{1'b0}} :
+      intest_select ? {{FLAG_PAD_W{1'b0}}, dec_ded, dec_sec, dec_data} : enc_code;
+
+  // Keep repair ports at zero until the repair chain drives them
+  assign m_rr_valid = {S72_SPARE_ROWS{1'b0}};
+  assign m_rr_addr = {(S72_SPARE_ROWS * S72_ROW_W) {1'b0}};
+  assign m_cr_valid = {S72_SPARE_COLS{1'b0}};
+  assign m_cr_io = {(S72_SPARE_COLS * IO_IDX_W) {1'b0}};
+
+endmodule

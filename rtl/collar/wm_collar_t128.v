@@ -1,0 +1,103 @@
+// T128 collar
+
+module wm_collar_t128 (
+    input          clk,
+    input          rst_n,
+    input  [ 12:0] sp_word,
+    input  [  3:0] col_index,
+    input  [127:0] iosel,
+    input          hold_safe,
+    input          hold_clamp,
+    input          hold_intest,
+    input  [  1:0] clamp_en,
+    output         col_fail,
+    output         test_active,
+
+    // Functional read and write ports
+    input          f_re,
+    input  [  8:0] f_raddr,
+    output [127:0] f_rdata,
+    input          f_we,
+    input  [  8:0] f_waddr,
+    input  [127:0] f_wdata,
+
+    // Macro read and write ports
+    output         m_re,
+    output         m_rcken,
+    output [  8:0] m_raddr,
+    input  [127:0] m_dout,
+    output         m_we,
+    output         m_wcken,
+    output [  8:0] m_waddr,
+    output [127:0] m_din,
+    output [  0:0] m_rr_valid,
+    output [  7:0] m_rr_addr,
+    output [  1:0] m_cr_valid,
+    output [ 13:0] m_cr_io
+);
+
+  `include "wm_shapes.vh"
+
+  localparam integer CELL_READ = 0;
+  localparam integer CELL_WRITE = 1;
+
+  wire               col_held;
+  wire               col_en;
+  wire               col_clamp;
+  wire               col_clamp_re;
+  wire               col_clamp_we;
+  wire               test_rd;
+  wire               test_wr;
+  wire [T128_AW-1:0] test_addr;
+  wire [T128_DW-1:0] test_data;
+
+  // Combine wrapper holds
+  assign col_held     = hold_safe || hold_clamp || hold_intest;
+  assign col_clamp    = hold_clamp && !hold_safe && !hold_intest;
+  assign col_clamp_re = col_clamp && clamp_en[CELL_READ];
+  assign col_clamp_we = col_clamp && clamp_en[CELL_WRITE];
+  assign test_active  = col_en || col_held;
+
+  // Test path
+  wm_collar_test #(
+      .AW        (T128_AW),
+      .DW        (T128_DW),
+      .CLASS_MASK(T128_CLASS_MASK)
+  ) u_test (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sp_word        (sp_word),
+      .col_index      (col_index),
+      .iosel          (iosel),
+      .held           (col_held),
+      .read_port_other(col_clamp_re),
+      .m_dout         (m_dout),
+      .col_en         (col_en),
+      .test_rd        (test_rd),
+      .test_wr        (test_wr),
+      .test_addr      (test_addr),
+      .test_data      (test_data),
+      .col_fail       (col_fail)
+  );
+
+  // Drive the read port
+  assign m_re       = test_active ? (test_rd || col_clamp_re) : f_re;
+  assign m_rcken    = m_re;
+  assign m_raddr    = test_active ? test_addr : f_raddr;
+
+  // Drive the write port
+  assign m_we       = test_active ? (test_wr || col_clamp_we) : f_we;
+  assign m_wcken    = m_we;
+  assign m_waddr    = test_active ? test_addr : f_waddr;
+  assign m_din      = test_active ? test_data : f_wdata;
+
+  // Hold functional read data at zero while isolated
+  assign f_rdata    = test_active ? {T128_DW{1'b0}} : m_dout;
+
+  // Keep repair ports at zero until the repair chain drives them
+  assign m_rr_valid = {T128_SPARE_ROWS{1'b0}};
+  assign m_rr_addr  = {(T128_SPARE_ROWS * T128_ROW_W) {1'b0}};
+  assign m_cr_valid = {T128_SPARE_COLS{1'b0}};
+  assign m_cr_io    = {(T128_SPARE_COLS * IO_IDX_W) {1'b0}};
+
+endmodule

@@ -1,0 +1,135 @@
+// Collar test path
+
+module wm_collar_test #(
+    parameter integer          AW         = 11,
+    parameter integer          DW         = 72,
+    parameter         [DW-1:0] CLASS_MASK = {DW{1'b0}}
+) (
+    input           clk,
+    input           rst_n,
+    input  [AW+3:0] sp_word,
+    input  [   3:0] col_index,
+    input  [DW-1:0] iosel,
+    input           held,
+    input           read_port_other,
+    input  [DW-1:0] m_dout,
+    output          col_en,
+    output          test_rd,
+    output          test_wr,
+    output [AW-1:0] test_addr,
+    output [DW-1:0] test_data,
+    output          col_fail
+);
+
+  `include "wm_opcodes.vh"
+
+  localparam integer WORD_Y = 0;
+  localparam integer WORD_X = 1;
+  localparam integer WORD_ADDR_LSB = 2;
+  localparam integer WORD_OP_LSB = AW + 2;
+
+  // Spine word fields
+  wire [OP_W-1:0] sp_op;
+  wire [  AW-1:0] sp_addr;
+  wire            sp_rw;
+  wire            sp_cmd_enable;
+  wire            sp_cmd_release;
+
+  // Stage S registers
+  reg             col_en_q;
+  reg             col_rd_q;
+  reg             col_wr_q;
+  reg  [  AW-1:0] col_addr_q;
+  reg             col_x_q;
+  reg             col_y_q;
+  wire            col_en_d;
+  wire            col_load;
+  wire            col_load_clk;
+
+  // Expected word and compare
+  reg             col_exp_x_q;
+  reg             col_exp_y_q;
+  reg             col_rdflag_q;
+  reg             col_fail_q;
+  wire [  DW-1:0] col_expected;
+  wire [  DW-1:0] col_diff;
+
+  // Decode commands from the tap word
+  assign sp_op = sp_word[WORD_OP_LSB+:OP_W];
+  assign sp_addr = sp_word[WORD_ADDR_LSB+:AW];
+  assign sp_rw = (sp_op == OP_READ) || (sp_op == OP_WRITE);
+  assign sp_cmd_enable = (sp_op == OP_CMD) && (sp_addr[CMD_LSB+:CMD_W] == CMD_ENABLE) &&
+      (sp_addr[CMD_IDX_W-1:0] == col_index);
+  assign sp_cmd_release = (sp_op == OP_CMD) && (sp_addr[CMD_LSB+:CMD_W] == CMD_RELEASE_ALL);
+  assign col_en_d = sp_cmd_enable || (col_en_q && !sp_cmd_release);
+
+  // Register batch enable and op flags
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_en_q <= 1'b0;
+      col_rd_q <= 1'b0;
+      col_wr_q <= 1'b0;
+    end else begin
+      col_en_q <= col_en_d;
+      col_rd_q <= col_en_q && (sp_op == OP_READ);
+      col_wr_q <= col_en_q && (sp_op == OP_WRITE);
+    end
+  end
+
+  // Load address and class values only for a read or write of this batch. They then stay
+  // held through idle and command ops, which a clamp and the readout rely on.
+  assign col_load = col_en_q && sp_rw;
+
+  wm_clk_gate u_load_gate (
+      .clk    (clk),
+      .en     (col_load),
+      .test_en(1'b0),
+      .gclk   (col_load_clk)
+  );
+
+  always @(posedge col_load_clk) begin
+    col_addr_q <= sp_addr;
+    col_x_q    <= sp_word[WORD_X];
+    col_y_q    <= sp_word[WORD_Y];
+  end
+
+  // Gate ops while the wrapper holds the port
+  assign col_en    = col_en_q;
+  assign test_rd   = col_rd_q && !held;
+  assign test_wr   = col_wr_q && !held;
+  assign test_addr = col_addr_q;
+  assign test_data = ({DW{col_y_q}} & CLASS_MASK) | ({DW{col_x_q}} & ~CLASS_MASK);
+
+  // Hold expected class values of the last read
+  always @(posedge clk) begin
+    if (test_rd) begin
+      col_exp_x_q <= col_x_q;
+      col_exp_y_q <= col_y_q;
+    end
+  end
+
+  // Track whether the macro output still holds the last read. Any other enable of the read
+  // port replaces it, and leaving the batch ends it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_rdflag_q <= 1'b0;
+    end else begin
+      col_rdflag_q <= col_en_q && (test_rd || (col_rdflag_q && !read_port_other));
+    end
+  end
+
+  // Compare the held read data
+  assign col_expected = ({DW{col_exp_y_q}} & CLASS_MASK) | ({DW{col_exp_x_q}} & ~CLASS_MASK);
+  assign col_diff     = (m_dout ^ col_expected) & iosel;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_fail_q <= 1'b0;
+    end else begin
+      col_fail_q <= col_rdflag_q && (|col_diff);
+    end
+  end
+
+  assign col_fail = col_fail_q;
+
+endmodule

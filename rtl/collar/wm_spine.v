@@ -1,0 +1,103 @@
+// Cluster spine
+
+module wm_spine #(
+    parameter integer        NMEM   = 1,
+    parameter integer        AW     = 11,
+    parameter         [31:0] STAGES = 32'h0
+) (
+    input                    clk,
+    input                    rst_n,
+    input  [            1:0] sp_op,
+    input  [         AW-1:0] sp_addr,
+    input                    sp_x,
+    input                    sp_y,
+    output [NMEM*(4+AW)-1:0] tap_word,
+    input  [       NMEM-1:0] col_fail,
+    output [       NMEM-1:0] ret_fail
+);
+
+  `include "wm_opcodes.vh"
+
+  localparam integer WORD_W = OP_W + AW + 2;
+  localparam integer DATA_W = AW + 2;
+  localparam integer STAGE_FIELD_W = 2;
+
+  // Return the stage count of memory m
+  function integer stage_count;
+    input integer index;
+    begin
+      stage_count = ((STAGES >> (STAGE_FIELD_W * index)) & 3) + 1;
+    end
+  endfunction
+
+  // Return the largest stage count of the cluster
+  function integer max_stage_count;
+    input integer unused;
+    integer index;
+    begin
+      max_stage_count = 1;
+      for (index = 0; index < NMEM; index = index + 1) begin
+        if (stage_count(index) > max_stage_count) max_stage_count = stage_count(index);
+      end
+    end
+  endfunction
+
+  localparam integer LAST_STAGE = max_stage_count(0);
+
+  // Forward word of every stage, stage 0 being the controller's issue register
+  wire [LAST_STAGE*WORD_W-1:0] sp_stage;
+
+  assign sp_stage[0+:WORD_W] = {sp_op, sp_addr, sp_x, sp_y};
+
+  // Forward stages, shared by the collars that tap them
+  genvar k;
+  generate
+    for (k = 1; k < LAST_STAGE; k = k + 1) begin : g_stage
+      reg [  OP_W-1:0] sp_op_q;
+      reg [DATA_W-1:0] sp_data_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sp_op_q <= OP_IDLE;
+        end else begin
+          sp_op_q <= sp_stage[(k-1)*WORD_W+DATA_W+:OP_W];
+        end
+      end
+
+      always @(posedge clk) begin
+        sp_data_q <= sp_stage[(k-1)*WORD_W+:DATA_W];
+      end
+
+      assign sp_stage[k*WORD_W+:WORD_W] = {sp_op_q, sp_data_q};
+    end
+  endgenerate
+
+  // Tap each collar at its depth and equalize its return
+  genvar m;
+  generate
+    for (m = 0; m < NMEM; m = m + 1) begin : g_collar
+      localparam integer DEPTH = LAST_STAGE - stage_count(m) + 1;
+      reg  [DEPTH-1:0] sp_ret_q;
+      wire [DEPTH-1:0] sp_ret_d;
+
+      assign tap_word[m*WORD_W+:WORD_W] = sp_stage[(stage_count(m)-1)*WORD_W+:WORD_W];
+
+      if (DEPTH == 1) begin : g_return_only
+        assign sp_ret_d = col_fail[m];
+      end else begin : g_delay
+        assign sp_ret_d = {sp_ret_q[DEPTH-2:0], col_fail[m]};
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sp_ret_q <= {DEPTH{1'b0}};
+        end else begin
+          sp_ret_q <= sp_ret_d;
+        end
+      end
+
+      assign ret_fail[m] = sp_ret_q[DEPTH-1];
+    end
+  endgenerate
+
+endmodule
