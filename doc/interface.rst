@@ -746,7 +746,9 @@ breaks the Update-Transfer-Update sequence, whose whole purpose is to toggle the
 enable while the memory clock runs.
 
 Under WS_CLAMP the macro port carries the clamped enables, a write enable of 0
-on single-port shapes, and the collar's held test address and data. On T128 the
+on single-port shapes, and the collar's held test address and data. These are
+the address and class values of the collar's last READ or WRITE in a batch. They
+are not reset, so they are undefined until the collar has run a test op. On T128 the
 write-port cell clamps ``m128_we`` and ``m128_wcken`` together, so a clamp with
 the write cell at 1 writes the held test data to the held test address.
 
@@ -1282,9 +1284,13 @@ memories of its cluster in ascending order and forms batches. At most one memory
 is admitted per cycle for the whole block, the controllers being offered the
 admission slot in turn. A memory is admitted to its controller's open batch when
 the weight of all memories under test plus its own stays within BUDGET. A memory
-whose weight alone exceeds BUDGET is never admitted and ends NOT_RUN. A
-controller closes its batch and runs it when its next memory does not fit, or
-when it has no memory left. A controller whose batch is empty and whose next
+whose weight alone exceeds BUDGET is never admitted and ends NOT_RUN. It is
+skipped at its turn and does not close the open batch. A controller closes its
+batch and runs it when its next memory does not fit, or when it has no memory
+left. The admission slot rotates over the controllers in ascending order, starting
+with controller 0 after a start, and a controller with no candidate ready passes
+its turn. Batches therefore depend on timing only when several controllers
+compete for a budget that cannot hold all their memories. A controller whose batch is empty and whose next
 memory does not fit waits for other batches to end.
 
 A batch runs as follows: ENABLE commands for its collars, the algorithm, a
@@ -1358,7 +1364,8 @@ READOUT_CTRL with GO set then sweeps ``iosel`` one-hot over bits
 cycles, and collects the chosen collar's compare results into READOUT_DATA
 (bit ``j`` for data bit ``32*WINDOW + j``, 0 beyond the word width). GO reads 1
 until the sweep is done. The readout is meaningful only when STOP_AT names a
-read. The stop ends with an abort of the controller.
+read. You end the stop by writing RUN_CTRL.ABORT for the controller, after which
+its memories end FAIL or ABORTED as for any abort.
 
 Interrupts
 ----------
