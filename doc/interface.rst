@@ -827,6 +827,14 @@ asynchronously, a reset pulse between two ``tck`` edges, or a reset during which
 synchronizer sampled the reset level and missed such pulses, leaving the request
 high and the core waiting for it to fall.
 
+ERROR is also set in the next capture when the core was reset after the last
+access completed, because the reset clears the read data that the capture would
+show. The first capture after power-up therefore shows ERROR. The flag clears at
+the next issued request.
+
+When several WSP controls are high at one ``tck`` edge, WDR_REG takes UpdateWR
+before CaptureWR before ShiftWR, and the WBR takes ShiftWR before TransferDR.
+
 After its own reset the core accepts a request only once it has seen the request
 low. After a ``tck``-side reset (``trst_n`` or WRSTN), the register stays busy
 for three ``tck`` cycles and then until the acknowledge is seen low, so a request

@@ -1,5 +1,10 @@
 // Cluster list helpers over the packed parameter vectors
 
+// Every module includes the whole set and uses a few of its constants and
+// function arguments, so unused names here are expected.
+// verilator lint_off UNUSEDPARAM
+// verilator lint_off UNUSEDSIGNAL
+
 localparam integer CL_SHAPE_W = 2;
 localparam integer CL_MEMS_W = 5;
 localparam integer CL_STAGES_W = 32;
@@ -91,3 +96,6 @@ function integer wm_cl_total;
     wm_cl_total = wm_cl_first(mems, num_clusters);
   end
 endfunction
+
+// verilator lint_on UNUSEDSIGNAL
+// verilator lint_on UNUSEDPARAM

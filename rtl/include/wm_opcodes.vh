@@ -1,5 +1,10 @@
 // Opcodes, codes and microcode fields
 
+// Every module includes the whole set and uses a few of its constants and
+// function arguments, so unused names here are expected.
+// verilator lint_off UNUSEDPARAM
+// verilator lint_off UNUSEDSIGNAL
+
 // TAP instructions
 localparam integer TAP_IR_W = 4;
 localparam [TAP_IR_W-1:0] TAP_IR_IDCODE = 4'b0001;
@@ -120,3 +125,6 @@ localparam integer BUDGET_W = 10;
 localparam integer FIFO_DEPTH = 4;
 localparam integer DROP_W = 16;
 localparam integer DIAG_N_W = 16;
+
+// verilator lint_on UNUSEDSIGNAL
+// verilator lint_on UNUSEDPARAM

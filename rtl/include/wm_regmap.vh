@@ -1,5 +1,10 @@
 // Register addresses and fields, word offsets
 
+// Every module includes the whole set and uses a few of its constants and
+// function arguments, so unused names here are expected.
+// verilator lint_off UNUSEDPARAM
+// verilator lint_off UNUSEDSIGNAL
+
 localparam [9:0] REG_ID = 10'h000;
 localparam [9:0] REG_BUILD = 10'h001;
 localparam [9:0] REG_RUN_CTRL = 10'h002;
@@ -90,3 +95,6 @@ localparam integer CSTAT_STATE_LSB = 0;
 localparam integer CSTAT_ELEM_LSB = 3;
 localparam integer CSTAT_BUSY_BIT = 8;
 localparam integer CSTAT_WRAPPER_ABORT_BIT = 9;
+
+// verilator lint_on UNUSEDSIGNAL
+// verilator lint_on UNUSEDPARAM

@@ -1,5 +1,10 @@
 // Memory shapes and scramble tables
 
+// Every module includes the whole set and uses a few of its constants and
+// function arguments, so unused names here are expected.
+// verilator lint_off UNUSEDPARAM
+// verilator lint_off UNUSEDSIGNAL
+
 localparam integer SHAPE_S72 = 0;
 localparam integer SHAPE_T128 = 1;
 localparam integer SHAPE_S32 = 2;
@@ -143,3 +148,6 @@ function wm_shape_row_parity;
     endcase
   end
 endfunction
+
+// verilator lint_on UNUSEDSIGNAL
+// verilator lint_on UNUSEDPARAM
