@@ -1,0 +1,232 @@
+#!/usr/bin/env python3
+"""Area report of the Full default build"""
+
+import argparse
+import json
+import sys
+from collections import defaultdict
+
+import macro_area
+
+# Allowance table of the architecture plan, section Budgets, in um2
+ALLOWANCES = [
+    ("48 collars, test mux, compare, isolation, readout, pipeline", 1900,
+     ["wm_collar_s72", "wm_collar_t128", "wm_collar_s32"]),
+    ("16 SECDED encoder and decoder pairs", 1350,
+     ["wm_secded_enc", "wm_secded_dec"]),
+    ("32 fail CAMs with extraction", 1700, []),
+    ("repair chains", 330, []),
+    ("spines and return lines", 150, ["wm_spine"]),
+    ("4 controllers with FIFO and fetch, program store", 800,
+     ["wm_ctrl", "wm_prog_store"]),
+    ("4 BIRA engines", 300, []),
+    ("TAP, 1500 network, wrappers, WBR, INTEST", 300,
+     ["wm_tap", "wm_wsp_net", "wm_wrapper"]),
+    ("register map, APB, scheduler, fuse controller", 250,
+     ["wm_apb", "wm_reg_xing", "wm_regmap", "wm_sched"]),
+]
+
+UNITS = [unit for _, _, units in ALLOWANCES for unit in units]
+COLLARS = ["wm_collar_s72", "wm_collar_t128", "wm_collar_s32"]
+SECDED = ["wm_secded_enc", "wm_secded_dec"]
+TOP_LEVEL = "top level"
+
+
+class ParseError(Exception):
+    pass
+
+
+def base_name(module):
+    return module.lstrip("\\").split("$", 1)[0]
+
+
+def load_modules(stat_path, top):
+    with open(stat_path) as stat_file:
+        try:
+            stat = json.load(stat_file)
+        except json.JSONDecodeError as error:
+            raise ParseError(f"{stat_path}: {error}") from error
+    modules = stat.get("modules")
+    design = stat.get("design")
+    if not modules or not design:
+        raise ParseError(f"{stat_path}: no modules or design section")
+    by_name = {name.lstrip("\\"): data for name, data in modules.items()}
+    if top not in by_name:
+        raise ParseError(f"{stat_path}: top module {top} not found")
+    for name, data in by_name.items():
+        if "area" not in data or "num_cells_by_type" not in data:
+            raise ParseError(f"{stat_path}: module {name} has no area")
+    return by_name, float(design["area"])
+
+
+def walk(modules, top):
+    """Sum each module's own cell area into its nearest enclosing unit.
+
+    Yosys reports a module's area including its submodules, so the own area
+    is what remains after the submodules are taken off.
+    """
+    unit_area = defaultdict(float)
+    unit_count = defaultdict(int)
+    unit_parts = defaultdict(lambda: defaultdict(float))
+    other_area = defaultdict(float)
+    collar_area = defaultdict(list)
+
+    def visit(name, count, unit, collar):
+        data = modules[name]
+        base = base_name(name)
+        if base in UNITS:
+            unit = base
+            unit_count[base] += count
+        if base in COLLARS:
+            collar = [count, 0.0, 0.0]
+            collar_area[base].append(collar)
+        own = float(data["area"])
+        for cell, cells in data["num_cells_by_type"].items():
+            child = cell.lstrip("\\")
+            if child in modules:
+                own -= cells * float(modules[child]["area"])
+        if unit:
+            unit_area[unit] += count * own
+            unit_parts[unit][base] += count * own
+        else:
+            other_area[base] += count * own
+        if collar:
+            collar[2 if unit in SECDED else 1] += own * count / collar[0]
+        for cell, cells in data["num_cells_by_type"].items():
+            child = cell.lstrip("\\")
+            if child in modules:
+                visit(child, count * cells, unit, collar)
+
+    visit(top, 1, None, None)
+    return unit_area, unit_count, unit_parts, other_area, collar_area
+
+
+def read_timing(path):
+    rows = []
+    findings = None
+    with open(path) as summary:
+        for line in summary:
+            fields = line.split()
+            if not fields:
+                continue
+            if len(fields) == 2 and fields[0] == "check" and fields[1].isdigit():
+                findings = int(fields[1])
+                continue
+            if len(fields) == 3 and fields[2] == "none":
+                rows.append((fields[0], fields[1], None, "", ""))
+                continue
+            if len(fields) != 5:
+                raise ParseError(f"{path}: cannot parse line: {line.strip()}")
+            try:
+                slack = float(fields[2])
+            except ValueError as error:
+                raise ParseError(f"{path}: bad slack: {line.strip()}") from error
+            rows.append((fields[0], fields[1], slack, fields[3], fields[4]))
+    if findings is None:
+        raise ParseError(f"{path}: no constraint check result")
+    clocks = {(clock, delay) for clock, delay, *_ in rows}
+    for clock in ("clk", "tck"):
+        if (clock, "max") not in clocks:
+            raise ParseError(f"{path}: no setup result for {clock}")
+    return rows, findings
+
+
+def report(modules, design_area, top, timing_path):
+    unit_area, unit_count, unit_parts, other_area, collar_area = walk(modules, top)
+    total = sum(unit_area.values()) + sum(other_area.values())
+    if abs(total - design_area) > 0.01:
+        raise ParseError(f"unit areas sum to {total:.2f} um2,"
+                         f" stat reports {design_area:.2f} um2")
+
+    # Area per unit
+    print("area: per unit, summed over instances")
+    print(f"area:   {'unit':16s} {'instances':>9s} {'um2':>10s} {'um2 each':>10s}")
+    for unit in UNITS:
+        count = unit_count.get(unit, 0)
+        area = unit_area.get(unit, 0.0)
+        each = f"{area / count:10.2f}" if count else f"{'-':>10s}"
+        print(f"area:   {unit:16s} {count:9d} {area:10.2f} {each}")
+        parts = unit_parts.get(unit, {})
+        for part, part_area in sorted(parts.items(), key=lambda item: -item[1]):
+            if part != unit:
+                print(f"area:     {part:24s} {part_area:10.2f}")
+    for base, area in sorted(other_area.items()):
+        print(f"area:   {base:16s} {TOP_LEVEL:>9s} {area:10.2f}")
+
+    # Area per collar of each shape
+    print("area: per collar, SECDED encoder and decoder listed apart")
+    for shape in COLLARS:
+        entries = collar_area.get(shape, [])
+        count = sum(instances for instances, _, _ in entries)
+        if not count:
+            print(f"area:   {shape:16s} not instantiated")
+            continue
+        logic = [own for _, own, _ in entries]
+        secded = sum(instances * ecc for instances, _, ecc in entries)
+        summed = sum(instances * own for instances, own, _ in entries)
+        line = (f"area:   {shape:16s} {count:3d} x {summed / count:7.2f} um2"
+                f" (min {min(logic):.2f}, max {max(logic):.2f})"
+                f" = {summed:9.2f} um2")
+        if secded:
+            line += f", SECDED {secded / count:.2f} um2 each = {secded:.2f} um2"
+        print(line)
+
+    # Allowance table
+    print("area: against the allowance table, um2")
+    width = max(len(label) for label, _, _ in ALLOWANCES)
+    missing = []
+    for label, allowance, units in ALLOWANCES:
+        built = [unit for unit in units if unit_count.get(unit, 0)]
+        if not built:
+            missing.append(label)
+            print(f"area:   {label:{width}s} {'not built':>10s} {allowance:7,d}")
+            continue
+        area = sum(unit_area[unit] for unit in built)
+        verdict = "ok" if area <= allowance else "MISS"
+        print(f"area:   {label:{width}s} {area:10.2f} {allowance:7,d}  {verdict}")
+    other = sum(other_area.values())
+    print(f"area:   {'top-level glue, no allowance row':{width}s} {other:10.2f}")
+
+    # Closing summary
+    macros = macro_area.macro_area()
+    target = macro_area.TARGET_FRACTION * macros
+    verdict = "PASS" if total <= target else "MISS"
+    if missing and total <= target:
+        verdict = "PASS so far"
+    print("summary: ------------------------------------------------------------")
+    print(f"summary: total standard-cell area {total:.2f} um2,"
+          f" target {target:.2f} um2 (5% of {macros:.2f} um2): {verdict}")
+    if missing:
+        print(f"summary: not built yet, so not in the total: {'; '.join(missing)}")
+    rows, findings = read_timing(timing_path)
+    for clock, delay, slack, start, end in rows:
+        check = "setup" if delay == "max" else "hold"
+        if slack is None:
+            print(f"summary: {clock} {check} no constrained path")
+            continue
+        state = "met" if slack >= 0 else "MISS"
+        print(f"summary: {clock} worst {check} slack {slack:9.1f} ps {state:4s}"
+              f" {start} -> {end}")
+    if findings:
+        print(f"summary: timing constraint check reported {findings} lines,"
+              " see sta_check.txt")
+        return 1
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("stat", help="Yosys stat -json -liberty output")
+    parser.add_argument("timing", help="worst paths written by sta.tcl")
+    parser.add_argument("--top", default="wm_mbist_full")
+    args = parser.parse_args()
+    modules, design_area = load_modules(args.stat, args.top)
+    return report(modules, design_area, args.top, args.timing)
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except (OSError, ParseError, RuntimeError, ValueError) as error:
+        print(f"area: {error}", file=sys.stderr)
+        sys.exit(1)

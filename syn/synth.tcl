@@ -1,0 +1,76 @@
+# Full default synthesis on ASAP7
+
+yosys -import
+
+set top $::env(SYNTH_TOP)
+set filelist $::env(SYNTH_FILELIST)
+set out $::env(SYNTH_DIR)
+set platform $::env(FLOW_HOME)/platforms/asap7
+set script_dir [file dirname [info script]]
+
+# Unpack the slow-corner RVT libraries
+file mkdir $out/lib
+set libs {}
+foreach name {
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+} {
+  set target $out/lib/[string map {.gz ""} $name]
+  if {![file exists $target]} {
+    puts "synth: unpacking $name"
+    exec gzip -dcf $platform/lib/NLDM/$name > $target.part
+    file rename -force $target.part $target
+  }
+  lappend libs $target
+}
+set seq_lib [lindex $libs end]
+set liberty_args {}
+foreach lib $libs {
+  lappend liberty_args -liberty $lib
+}
+
+# Same cells left out as in the platform flow
+set dont_use {}
+foreach pattern {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
+  lappend dont_use -dont_use $pattern
+}
+
+# Read the design with one module per instance
+puts "synth: reading $filelist"
+foreach lib $libs {
+  read_liberty -lib $lib
+}
+read_slang --std 1364-2005 --top $top -f $filelist --keep-hierarchy \
+  --blackboxed-module wm_clk_gate
+hierarchy -check -top $top
+
+# Map the clock gate wrapper to the integrated clock gate cell
+techmap -map $script_dir/clock_gate_map.v
+hierarchy -check -top $top
+
+# Generic synthesis, with constants and unused ports optimized across instances
+puts "synth: generic synthesis"
+synth -top $top -noabc -hieropt
+opt_clean -purge
+
+# Map latches, flops and logic
+puts "synth: mapping to ASAP7 cells"
+techmap -map $platform/yoSys/cells_latch_R.v
+# DFFHQx4 is the only non-inverting flop, and DFFHQNx1 with an inverter is smaller
+dfflibmap -liberty $seq_lib {*}$dont_use -dont_use DFFHQx4* -dont_use DFFLQx4*
+opt_clean
+abc -D 2222 {*}$liberty_args {*}$dont_use
+setundef -zero
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+opt_clean -purge
+check -assert -mapped
+
+# Area and netlist
+puts "synth: writing area report and netlist"
+tee -q -o $out/stat.json stat -json {*}$liberty_args -top $top
+tee -q -o $out/stat.txt stat {*}$liberty_args -top $top
+write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
+puts "synth: done"

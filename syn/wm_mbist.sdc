@@ -1,0 +1,82 @@
+# wisent-mbist timing constraints
+
+# Clocks, in picoseconds like the ASAP7 libraries
+create_clock -name clk -period 2222 [get_ports clk]
+create_clock -name tck -period 20000 [get_ports tck]
+
+# Every crossing between clk and tck goes through a two-flop synchronizer or
+# the register-access handshake, whose address and data are held stable until
+# the acknowledge returns, so no path between the two clocks is timed.
+set_clock_groups -asynchronous -group {clk} -group {tck}
+
+# Port groups
+set clk_functional_inputs [get_ports {
+  f72_me* f72_we* f72_addr* f72_wdata*
+  f128_re* f128_raddr* f128_we* f128_waddr* f128_wdata*
+  f32_me* f32_we* f32_addr* f32_wdata*
+}]
+set clk_functional_outputs [get_ports {
+  f72_rdata* f72_sec* f72_ded* f128_rdata* f32_rdata*
+}]
+set macro_read_data [get_ports {m72_dout* m128_dout* m32_dout*}]
+set macro_controls [get_ports {
+  m72_me* m72_cken* m72_we* m72_addr* m72_din*
+  m72_rr_valid* m72_rr_addr* m72_cr_valid* m72_cr_io*
+  m128_re* m128_rcken* m128_raddr* m128_we* m128_wcken* m128_waddr* m128_din*
+  m128_rr_valid* m128_rr_addr* m128_cr_valid* m128_cr_io*
+  m32_me* m32_cken* m32_we* m32_addr* m32_din*
+}]
+set clk_soc_inputs [get_ports {
+  paddr* psel penable pwrite pwdata* pstrb* pprot*
+  efuse_rdata* efuse_ready efuse_busy
+}]
+set clk_soc_outputs [get_ports {
+  prdata* pready pslverr irq test_active* func_rst_n
+  efuse_rd efuse_addr* efuse_pgm efuse_bit*
+}]
+set tck_inputs [get_ports {
+  tms tdi wsp_selectwir* wsp_shiftwr* wsp_capturewr* wsp_updatewr*
+  wsp_transferdr* wsp_wsi*
+}]
+set tck_outputs [get_ports {tdo tdo_en wsp_wso*}]
+set reset_inputs [get_ports {rst_n trst_n wsp_wrstn*}]
+
+# Port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
+set_load 3.9 [all_outputs]
+
+# SoC logic in the clk domain
+# Logic outside the block gets about 40 percent of the cycle on either side.
+set_input_delay -clock clk -max 900 $clk_functional_inputs
+set_input_delay -clock clk -min 100 $clk_functional_inputs
+set_output_delay -clock clk -max 900 $clk_functional_outputs
+set_output_delay -clock clk -min 0 $clk_functional_outputs
+set_input_delay -clock clk -max 900 $clk_soc_inputs
+set_input_delay -clock clk -min 100 $clk_soc_inputs
+set_output_delay -clock clk -max 900 $clk_soc_outputs
+set_output_delay -clock clk -min 0 $clk_soc_outputs
+
+# Macro ports, from the fakeram7 clock-to-output of 218 ps and its setup and
+# hold of 50 ps, with 100 ps added for wiring and clock skew at the macro
+set_input_delay -clock clk -max 220 $macro_read_data
+set_input_delay -clock clk -min 100 $macro_read_data
+set_output_delay -clock clk -max 150 $macro_controls
+set_output_delay -clock clk -min -50 $macro_controls
+
+# Test access in the tck domain
+set_input_delay -clock tck -max 4000 $tck_inputs
+set_input_delay -clock tck -min 500 $tck_inputs
+set_output_delay -clock tck -max 4000 $tck_outputs
+set_output_delay -clock tck -min 0 $tck_outputs
+
+# Resets
+set_input_delay -clock clk -max 900 [get_ports rst_n]
+set_input_delay -clock clk -min 100 [get_ports rst_n]
+set_input_delay -clock tck -max 4000 [get_ports {trst_n wsp_wrstn*}]
+set_input_delay -clock tck -min 500 [get_ports {trst_n wsp_wrstn*}]
+
+# The reset ports are asserted asynchronously and carry no timing of their own.
+# rst_n is released through the reset synchronizer, whose output is timed
+# normally. trst_n and WRSTN are released while TMS or the WSP holds the test
+# logic idle, so their release has no timed relation to tck.
+set_false_path -from $reset_inputs
