@@ -40,12 +40,16 @@ function integer wm_cl_max_stage;
   input [MAX_CLUSTERS*CL_STAGES_W-1:0] stages;
   input [MAX_CLUSTERS*CL_MEMS_W-1:0] mems;
   input integer cluster;
-  integer m;
+  integer mem_index;
   begin
     wm_cl_max_stage = 1;
-    for (m = 0; m < MAX_MEMS; m = m + 1)
-      if (m < wm_cl_mems(mems, cluster) && wm_cl_stage(stages, cluster, m) > wm_cl_max_stage)
-        wm_cl_max_stage = wm_cl_stage(stages, cluster, m);
+    for (mem_index = 0; mem_index < MAX_MEMS; mem_index = mem_index + 1)
+    if (mem_index < wm_cl_mems(
+            mems, cluster
+        ) && wm_cl_stage(
+            stages, cluster, mem_index
+        ) > wm_cl_max_stage)
+      wm_cl_max_stage = wm_cl_stage(stages, cluster, mem_index);
   end
 endfunction
 
@@ -53,11 +57,11 @@ endfunction
 function integer wm_cl_first;
   input [MAX_CLUSTERS*CL_MEMS_W-1:0] mems;
   input integer cluster;
-  integer c;
+  integer cluster_index;
   begin
     wm_cl_first = 0;
-    for (c = 0; c < MAX_CLUSTERS; c = c + 1)
-      if (c < cluster) wm_cl_first = wm_cl_first + wm_cl_mems(mems, c);
+    for (cluster_index = 0; cluster_index < MAX_CLUSTERS; cluster_index = cluster_index + 1)
+    if (cluster_index < cluster) wm_cl_first = wm_cl_first + wm_cl_mems(mems, cluster_index);
   end
 endfunction
 
@@ -68,12 +72,14 @@ function integer wm_cl_shape_first;
   input integer num_clusters;
   input integer shape;
   input integer cluster;
-  integer c;
+  integer cluster_index;
   begin
     wm_cl_shape_first = 0;
-    for (c = 0; c < MAX_CLUSTERS; c = c + 1)
-      if (c < cluster && c < num_clusters && wm_cl_shape(shapes, c) == shape)
-        wm_cl_shape_first = wm_cl_shape_first + wm_cl_mems(mems, c);
+    for (cluster_index = 0; cluster_index < MAX_CLUSTERS; cluster_index = cluster_index + 1)
+    if (cluster_index < cluster && cluster_index < num_clusters && wm_cl_shape(
+            shapes, cluster_index
+        ) == shape)
+      wm_cl_shape_first = wm_cl_shape_first + wm_cl_mems(mems, cluster_index);
   end
 endfunction
 

@@ -50,9 +50,9 @@ function integer wm_shape_aw;
   input integer shape;
   begin
     case (shape)
-      SHAPE_S72: wm_shape_aw = S72_AW;
+      SHAPE_S72:  wm_shape_aw = S72_AW;
       SHAPE_T128: wm_shape_aw = T128_AW;
-      default: wm_shape_aw = S32_AW;
+      default:    wm_shape_aw = S32_AW;
     endcase
   end
 endfunction
@@ -61,9 +61,9 @@ function integer wm_shape_dw;
   input integer shape;
   begin
     case (shape)
-      SHAPE_S72: wm_shape_dw = S72_DW;
+      SHAPE_S72:  wm_shape_dw = S72_DW;
       SHAPE_T128: wm_shape_dw = T128_DW;
-      default: wm_shape_dw = S32_DW;
+      default:    wm_shape_dw = S32_DW;
     endcase
   end
 endfunction
@@ -72,9 +72,9 @@ function integer wm_shape_rb;
   input integer shape;
   begin
     case (shape)
-      SHAPE_S72: wm_shape_rb = S72_RB;
+      SHAPE_S72:  wm_shape_rb = S72_RB;
       SHAPE_T128: wm_shape_rb = T128_RB;
-      default: wm_shape_rb = S32_RB;
+      default:    wm_shape_rb = S32_RB;
     endcase
   end
 endfunction
@@ -83,9 +83,9 @@ function integer wm_shape_cb;
   input integer shape;
   begin
     case (shape)
-      SHAPE_S72: wm_shape_cb = S72_CB;
+      SHAPE_S72:  wm_shape_cb = S72_CB;
       SHAPE_T128: wm_shape_cb = T128_CB;
-      default: wm_shape_cb = S32_CB;
+      default:    wm_shape_cb = S32_CB;
     endcase
   end
 endfunction
@@ -102,9 +102,9 @@ function [MAX_DW-1:0] wm_shape_class_mask;
   input integer shape;
   begin
     case (shape)
-      SHAPE_S72: wm_shape_class_mask = {{(MAX_DW - S72_DW) {1'b0}}, S72_CLASS_MASK};
+      SHAPE_S72:  wm_shape_class_mask = {{(MAX_DW - S72_DW) {1'b0}}, S72_CLASS_MASK};
       SHAPE_T128: wm_shape_class_mask = T128_CLASS_MASK;
-      default: wm_shape_class_mask = {{(MAX_DW - S32_DW) {1'b0}}, S32_CLASS_MASK};
+      default:    wm_shape_class_mask = {{(MAX_DW - S32_DW) {1'b0}}, S32_CLASS_MASK};
     endcase
   end
 endfunction
@@ -116,9 +116,9 @@ function [MAX_AW-1:0] wm_shape_compose;
   input [1:0] colsel;
   begin
     case (shape)
-      SHAPE_S72: wm_shape_compose = {row[8:0], colsel[0], colsel[1]};
+      SHAPE_S72:  wm_shape_compose = {row[8:0], colsel[0], colsel[1]};
       SHAPE_T128: wm_shape_compose = {2'b00, colsel[0], row[7:0]};
-      default: wm_shape_compose = {3'b000, row[5:0], colsel[1:0]};
+      default:    wm_shape_compose = {3'b000, row[5:0], colsel[1:0]};
     endcase
   end
 endfunction
@@ -129,9 +129,9 @@ function [1:0] wm_shape_colsel;
   input [MAX_AW-1:0] addr;
   begin
     case (shape)
-      SHAPE_S72: wm_shape_colsel = {addr[0], addr[1]};
+      SHAPE_S72:  wm_shape_colsel = {addr[0], addr[1]};
       SHAPE_T128: wm_shape_colsel = {1'b0, addr[8]};
-      default: wm_shape_colsel = addr[1:0];
+      default:    wm_shape_colsel = addr[1:0];
     endcase
   end
 endfunction
@@ -142,9 +142,9 @@ function wm_shape_row_parity;
   input [MAX_AW-1:0] addr;
   begin
     case (shape)
-      SHAPE_S72: wm_shape_row_parity = addr[2];
+      SHAPE_S72:  wm_shape_row_parity = addr[2];
       SHAPE_T128: wm_shape_row_parity = addr[0] ^ addr[1];
-      default: wm_shape_row_parity = addr[2];
+      default:    wm_shape_row_parity = addr[2];
     endcase
   end
 endfunction
