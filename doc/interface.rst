@@ -777,7 +777,11 @@ Capture loads DATA with the encoder's 72-bit codeword when SELECT is 0, or with
 ``{6'b0, ded, sec, data[63:0]}`` from the decoder when SELECT is 1. COLLAR and
 SELECT are not changed by capture. The stimulus reaches the ECC logic on a static
 bus, and the response path back to the capture flops is a ``tck``-domain path
-through combinational logic only.
+through combinational logic only. The collar switches its encoder and decoder
+inputs to the stimulus only once the synchronized INTEST mode has reached it, so
+that functional writes in the cycles before the hold are never encoded from the
+stimulus. INTEST therefore needs ``clk`` running and the core out of reset. A
+capture taken otherwise returns the decode of the macro's read data.
 
 WDR_REG and the register crossing
 ---------------------------------
