@@ -1,0 +1,4 @@
+dv/sva/wm_access_sva.sv
+dv/sva/wm_collar_sva.sv
+dv/sva/wm_core_sva.sv
+dv/sva/wm_bist_sva.sv

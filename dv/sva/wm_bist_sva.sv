@@ -1,0 +1,177 @@
+// Bound checkers of the March controller
+
+module wm_diag_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       run_start,
+    input logic       diag_push,
+    input logic       diag_pop,
+    input logic       diag_full,
+    input logic       diag_empty,
+    input logic       diag_drop,
+    input logic       diag_fill,
+    input logic [2:0] diag_count_q,
+    input logic [1:0] diag_wr_ptr_q,
+    input logic [1:0] diag_rd_ptr_q,
+    input logic       ro_busy_q,
+    input logic       eng_stopped
+);
+
+  // FIFO handshake
+  a_no_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) diag_push |-> !diag_full || diag_pop);
+
+  a_no_pop_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) diag_pop |-> !diag_empty);
+
+  a_drop_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) diag_drop |-> diag_full && !diag_pop);
+
+  // Count and pointers agree
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) diag_count_q <= 3'd4);
+
+  a_count_matches_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      2'(diag_wr_ptr_q - diag_rd_ptr_q) == diag_count_q[1:0]);
+
+  a_count_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) !run_start |=> diag_count_q == $past(
+      diag_count_q
+  ) + 3'($past(
+      diag_push
+  )) - 3'($past(
+      diag_pop
+  )));
+
+  a_fill_is_full :
+  assert property (@(posedge clk) disable iff (!rst_n) diag_fill && !run_start |=> diag_full);
+
+  // Readout only from a stop
+  a_readout_when_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) ro_busy_q |-> eng_stopped);
+
+endmodule
+
+module wm_march_engine_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] eng_op_q,
+    input logic       eng_in_idle,
+    input logic       eng_in_run,
+    input logic       eng_in_pause,
+    input logic       eng_in_stopped,
+    input logic       eng_issue,
+    input logic       eng_walking,
+    input logic       eng_in_release,
+    input logic       eng_stop_now,
+    input logic       eng_fill_now,
+    input logic       fetch_req,
+    input logic       eng_fetch_wait_q,
+    input logic       eng_next_valid_q
+);
+
+  wire eng_access = eng_op_q == 2'd1 || eng_op_q == 2'd2;
+
+  // One op source per cycle
+  a_one_op_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {eng_issue, eng_walking, eng_in_release}
+  ));
+
+  // Reads and writes only from a running element
+  a_access_from_run :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_access |-> $past(eng_in_run));
+
+  a_quiet_when_paused :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_in_pause |=> !eng_access);
+
+  a_quiet_when_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_in_stopped |=> !eng_access);
+
+  a_quiet_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_in_idle |=> !eng_access);
+
+  a_stop_at_next_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_stop_now || eng_fill_now |=> !eng_access);
+
+  // One fetch in flight, none while the buffer is full
+  a_fetch_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_req |-> !eng_fetch_wait_q && !eng_next_valid_q);
+
+endmodule
+
+module wm_prog_store_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       ps_rd,
+    input logic [3:0] fetch_req,
+    input logic [3:0] ps_gnt,
+    input logic [3:0] ps_valid_q
+);
+
+  // Fetch grant
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ps_gnt));
+
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (ps_gnt & ~fetch_req) == 4'h0);
+
+  a_register_read_first :
+  assert property (@(posedge clk) disable iff (!rst_n) ps_rd |-> ps_gnt == 4'h0);
+
+  a_grant_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !ps_rd && fetch_req != 4'h0 |-> ps_gnt != 4'h0);
+
+  a_valid_follows_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) ps_gnt != 4'h0 |=> ps_valid_q == $past(
+      ps_gnt
+  ));
+
+endmodule
+
+bind wm_diag wm_diag_sva u_diag_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .run_start    (run_start),
+    .diag_push    (diag_push),
+    .diag_pop     (diag_pop),
+    .diag_full    (diag_full),
+    .diag_empty   (diag_empty),
+    .diag_drop    (diag_drop),
+    .diag_fill    (diag_fill),
+    .diag_count_q (diag_count_q),
+    .diag_wr_ptr_q(diag_wr_ptr_q),
+    .diag_rd_ptr_q(diag_rd_ptr_q),
+    .ro_busy_q    (ro_busy_q),
+    .eng_stopped  (eng_stopped)
+);
+
+bind wm_march_engine wm_march_engine_sva u_engine_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .eng_op_q        (eng_op_q),
+    .eng_in_idle     (eng_in_idle),
+    .eng_in_run      (eng_in_run),
+    .eng_in_pause    (eng_in_pause),
+    .eng_in_stopped  (eng_in_stopped),
+    .eng_issue       (eng_issue),
+    .eng_walking     (eng_walking),
+    .eng_in_release  (eng_in_release),
+    .eng_stop_now    (eng_stop_now),
+    .eng_fill_now    (eng_fill_now),
+    .fetch_req       (fetch_req),
+    .eng_fetch_wait_q(eng_fetch_wait_q),
+    .eng_next_valid_q(eng_next_valid_q)
+);
+
+bind wm_prog_store wm_prog_store_sva u_store_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ps_rd     (ps_rd),
+    .fetch_req (fetch_req),
+    .ps_gnt    (ps_gnt),
+    .ps_valid_q(ps_valid_q)
+);

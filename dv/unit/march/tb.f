@@ -1,0 +1,11 @@
++incdir+rtl/include
+rtl/common/wm_clk_gate.v
+rtl/bist/wm_gated_reg.v
+rtl/bist/wm_addr_gen.v
+rtl/bist/wm_march_engine.v
+rtl/bist/wm_lag.v
+rtl/bist/wm_diag.v
+rtl/bist/wm_ctrl.v
+rtl/bist/wm_prog_store.v
+dv/sva/wm_bist_sva.sv
+dv/unit/march/tb_march.sv
