@@ -1110,7 +1110,8 @@ A March element is a 20-bit word.
      - op ``j`` in bits ``[2j+1:2j]``: bit ``2j+1`` WRITE, bit ``2j`` INVERT
      - 
 
-A pause element keeps every memory idle for ``COUNT * 2^PAUSE_SHIFT`` cycles.
+A pause element keeps every memory idle for ``COUNT * 2^PAUSE_SHIFT`` cycles,
+and a length of 0 acts as 1.
 A program ends after its LAST element. A program in the store also ends after
 element 23.
 
