@@ -1006,7 +1006,8 @@ Controller ``c`` (cluster ``c``) has its registers at ``0x100 + 0x40*c``.
      - [2:0] STATE, [7:3] ELEMENT, [8] BUSY, [9] WRAPPER_ABORT
 
 Protection B refuses a write while that controller is busy. Protection R refuses
-a write unless the controller is stopped (DIAG_STATUS.STOPPED). A DIAG_MAP read
+a write unless the controller is stopped (DIAG_STATUS.STOPPED) and no readout
+sweep is running. A DIAG_MAP read
 of an empty FIFO returns 0 and pops nothing.
 
 CTRL_STATUS.STATE: 0 idle, 1 admitting, 2 setup, 3 running, 4 pause, 5 drain,
