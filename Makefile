@@ -1,0 +1,76 @@
+# wisent-mbist
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+.DELETE_ON_ERROR:
+.SUFFIXES:
+
+PYTHON ?= python3
+BUILDS := default reduced
+
+RTL_FORMAT_FILES = $(sort $(shell find rtl -name '*.v' -o -name '*.vh'))
+VERIBLE_FORMAT := verible-verilog-format --flagfile=.verible-format
+
+# Verilator simulation builds
+SIM_OPTIONS := --binary --timing --assert --x-initial unique --x-assign unique \
+	-O1 -j 2 -Wno-fatal -CFLAGS -O1
+
+# Reuse compiled objects across builds and mutant copies
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+endif
+
+.PHONY: all lint format format-check elab test detect mutants clean FORCE
+.PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+
+all: lint test elab
+
+# Lint and format check
+lint: $(BUILDS:%=lint-%) format-check
+
+$(BUILDS:%=lint-%): lint-%:
+	bash scripts/lint.sh $*
+
+format-check:
+	@test -n "$(RTL_FORMAT_FILES)" || { echo "format: no RTL files found"; exit 1; }
+	@echo "format: checking $(words $(RTL_FORMAT_FILES)) files"
+	$(VERIBLE_FORMAT) --verify --inplace $(RTL_FORMAT_FILES)
+	@echo "format: clean"
+
+format:
+	@test -n "$(RTL_FORMAT_FILES)" || { echo "format: no RTL files found"; exit 1; }
+	$(VERIBLE_FORMAT) --inplace $(RTL_FORMAT_FILES)
+
+# Elaboration checks
+elab: $(BUILDS:%=elab-%)
+
+$(BUILDS:%=elab-%): elab-%:
+	bash scripts/elab.sh $*
+
+# Simulation binaries
+# Verilator skips regeneration when no input changed, so these always run.
+build/sim_%/Vtb: FORCE
+	verilator $(SIM_OPTIONS) $(if $(filter reduced,$*),-DWM_BUILD_REDUCED) \
+		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/full_$*.f -f dv/tb/tb.f
+
+build/unit_%/Vtb: FORCE
+	verilator $(SIM_OPTIONS) --top-module tb_$* --Mdir $(@D) -o Vtb -f dv/unit/$*/tb.f
+
+# Detection target of the reference model
+detect:
+	$(PYTHON) dv/model/detect.py
+
+# Tests and mutants
+test:
+	$(PYTHON) scripts/run_tests.py $(if $(JOBS),-j $(JOBS))
+
+mutants:
+	$(PYTHON) scripts/run_mutants.py $(if $(JOBS),-j $(JOBS))
+
+clean:
+	rm -rf build
+
+FORCE:
+
+include syn/synth.mk

@@ -1,0 +1,242 @@
+#!/usr/bin/env python3
+# Mutant runner
+
+import argparse
+import concurrent.futures
+import os
+import shutil
+import sys
+import threading
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
+
+COLUMNS = ("id", "unit", "file", "line", "old", "new", "operator", "class", "test")
+CLASSES = ("control", "datapath")
+NO_TEST = "-"
+
+
+class TableError(Exception):
+    pass
+
+
+def parse_table(path):
+    if not os.path.isfile(path):
+        raise TableError(f"{path}: missing")
+    rows = []
+    seen = set()
+    header_seen = False
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.rstrip("\n")
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.split("\t")
+            if tuple(fields) == COLUMNS:
+                header_seen = True
+                continue
+            where = f"{path}:{number}"
+            if len(fields) != len(COLUMNS):
+                raise TableError(f"{where}: expected {len(COLUMNS)} tab-separated fields, got {len(fields)}")
+            row = dict(zip(COLUMNS, fields))
+            if row["id"] in seen:
+                raise TableError(f"{where}: duplicate id {row['id']}")
+            if not row["line"].isdigit() or int(row["line"]) < 1:
+                raise TableError(f"{where}: bad line number {row['line']!r}")
+            if row["class"] not in CLASSES:
+                raise TableError(f"{where}: class must be control or datapath")
+            if not row["old"] or row["old"] == row["new"]:
+                raise TableError(f"{where}: old text empty or equal to new text")
+            row["line"] = int(row["line"])
+            row["test"] = row["test"].strip() or NO_TEST
+            seen.add(row["id"])
+            rows.append(row)
+    if not header_seen:
+        raise TableError(f"{path}: header row missing")
+    return rows
+
+
+def parse_waived(path):
+    waived = {}
+    if not os.path.exists(path):
+        return waived
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            parts = line.split(None, 1)
+            if len(parts) != 2:
+                raise TableError(f"{path}:{number}: expected 'id reason', got: {line}")
+            waived[parts[0]] = parts[1]
+    return waived
+
+
+def copy_tree(root, destination):
+    """Copy the repository without its build output and version control."""
+    def ignore(directory, names):
+        skipped = {"__pycache__"}
+        if os.path.samefile(directory, root):
+            skipped |= {"build", ".git"}
+        return [name for name in names if name in skipped]
+
+    if os.path.exists(destination):
+        shutil.rmtree(destination)
+    shutil.copytree(root, destination, ignore=ignore, symlinks=True)
+
+
+def apply_mutant(copy_root, row):
+    """Returns None when applied, or the reason it could not be."""
+    path = os.path.join(copy_root, row["file"])
+    if not os.path.isfile(path):
+        return f"{row['file']} is gone"
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = row["line"] - 1
+    if index < len(lines) and row["old"] in lines[index]:
+        lines[index] = lines[index].replace(row["old"], row["new"], 1)
+        with open(path, "w") as handle:
+            handle.write("\n".join(lines))
+        return None
+    moved = [str(number) for number, text in enumerate(lines, 1) if row["old"] in text]
+    if moved:
+        return f"line {row['line']} changed, old text now on line {', '.join(moved)}"
+    return f"line {row['line']} changed, old text gone"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the mutants of dv/mutants/table.tsv.")
+    parser.add_argument("ids", nargs="*", help="run only these mutants")
+    parser.add_argument("-j", "--jobs", type=int, default=run_tests.default_jobs())
+    parser.add_argument("--table", default="dv/mutants/table.tsv")
+    parser.add_argument("--waived", default="dv/mutants/waived.txt")
+    parser.add_argument("--list", default="dv/tests/list.txt")
+    parser.add_argument("--known", default="dv/tests/known_failing.txt")
+    parser.add_argument("--work", default="build/mutants")
+    args = parser.parse_args()
+
+    root = os.getcwd()
+    work = os.path.abspath(args.work)
+    # Share one compiler cache between the copies
+    os.environ.setdefault("CCACHE_DIR", os.path.join(root, "build", "ccache"))
+
+    try:
+        rows = parse_table(args.table)
+        waived = parse_waived(args.waived)
+        tests = {test.name: test for test in run_tests.parse_list(args.list)}
+        known = run_tests.parse_known(args.known, list(tests.values()))
+    except (TableError, run_tests.ListError) as error:
+        print(f"error: {error}")
+        return 2
+    if args.ids:
+        unknown = sorted(set(args.ids) - {row["id"] for row in rows})
+        if unknown:
+            print(f"error: not in {args.table}: {' '.join(unknown)}")
+            return 2
+        rows = [row for row in rows if row["id"] in args.ids]
+
+    # Sort rows into runnable and pending
+    status = {}
+    reason = {}
+    errors = []
+    runnable = []
+    for row in rows:
+        if row["test"] == NO_TEST:
+            status[row["id"]], reason[row["id"]] = "PENDING", "no test chosen"
+        elif row["test"] not in tests:
+            errors.append(f"{row['id']}: test {row['test']} is not in {args.list}")
+            status[row["id"]], reason[row["id"]] = "ERROR", "test not listed"
+        elif row["test"] in known:
+            status[row["id"]], reason[row["id"]] = "PENDING", f"{row['test']} is known failing"
+        else:
+            runnable.append(row)
+    print(f"mutants: {len(rows)} rows, {len(runnable)} to run, {args.jobs} at a time", flush=True)
+
+    # Run each named test on the unmodified design first
+    baseline = run_tests.Runner(root, os.path.join(work, "baseline"))
+    baseline_names = sorted({row["test"] for row in runnable})
+    baseline_passed = {}
+    for name in baseline_names:
+        passed, _, why, seconds = baseline.run(tests[name])
+        baseline_passed[name] = passed
+        note = "" if passed else f" {why}"
+        print(f"baseline {name} ... {'PASS' if passed else 'FAIL'}{note} ({seconds:.1f} s)", flush=True)
+        if not passed:
+            errors.append(f"test {name} fails on the unmodified design")
+
+    to_run = [row for row in runnable if baseline_passed[row["test"]]]
+    for row in runnable:
+        if not baseline_passed[row["test"]]:
+            status[row["id"]], reason[row["id"]] = "ERROR", "test fails unmodified"
+
+    done = 0
+    print_lock = threading.Lock()
+
+    def work_on(row):
+        nonlocal done
+        mutant_id = row["id"]
+        copy_root = os.path.join(work, mutant_id)
+        copy_tree(root, copy_root)
+        problem = apply_mutant(copy_root, row)
+        if problem:
+            result, why, seconds = "GONE", problem, 0.0
+        else:
+            logs = os.path.join(copy_root, "build", "logs")
+            runner = run_tests.Runner(copy_root, logs, label=f"{mutant_id}: ")
+            passed, built, why, seconds = runner.run(tests[row["test"]])
+            if not built:
+                result = "NOBUILD"
+            elif passed:
+                result = "SURVIVED"
+            else:
+                result = "KILLED"
+            # Drop the object files, keep the logs
+            for entry in os.listdir(os.path.join(copy_root, "build")):
+                if entry != "logs":
+                    shutil.rmtree(os.path.join(copy_root, "build", entry), ignore_errors=True)
+        with print_lock:
+            done += 1
+            note = f" {why}" if why else ""
+            print(f"[{done}/{len(to_run)}] {mutant_id} ... {result}{note} ({seconds:.1f} s)", flush=True)
+            status[mutant_id], reason[mutant_id] = result, why
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for future in [pool.submit(work_on, row) for row in to_run]:
+            future.result()
+
+    # Table
+    print()
+    print(f"{'id':<8} {'unit':<7} {'class':<9} {'operator':<20} {'status':<9} {'test':<24} file:line")
+    for row in rows:
+        mutant_id = row["id"]
+        result = status[mutant_id]
+        if result == "SURVIVED" and mutant_id in waived:
+            result = "WAIVED"
+        print(f"{mutant_id:<8} {row['unit']:<7} {row['class']:<9} {row['operator']:<20} {result:<9} "
+              f"{row['test']:<24} {row['file']}:{row['line']}")
+
+    counts = {name: 0 for name in ("KILLED", "SURVIVED", "NOBUILD", "GONE", "PENDING", "ERROR")}
+    for value in status.values():
+        counts[value] += 1
+    survivors = [row["id"] for row in rows if status[row["id"]] == "SURVIVED"]
+    unwaived = [mutant_id for mutant_id in survivors if mutant_id not in waived]
+
+    print()
+    for message in errors:
+        print(f"error: {message}")
+    for row in rows:
+        if status[row["id"]] in ("GONE", "NOBUILD"):
+            print(f"{status[row['id']].lower()}: {row['id']} {reason[row['id']]}")
+    for mutant_id in survivors:
+        if mutant_id in waived:
+            print(f"waived survivor: {mutant_id} ({waived[mutant_id]})")
+    if counts["PENDING"]:
+        print(f"pending: {counts['PENDING']} rows not run (no test chosen or test known failing)")
+    if not to_run:
+        print("mutants: no row has a passing test to run against")
+    print(f"mutants: {counts['KILLED']} killed, {counts['SURVIVED']} survived, {counts['NOBUILD']} nobuild")
+    return 1 if unwaived or errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

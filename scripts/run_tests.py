@@ -1,0 +1,274 @@
+#!/usr/bin/env python3
+# Test list runner
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import threading
+import time
+
+KINDS = ("py", "sim", "cmd")
+DEFAULT_TIMEOUT = 600
+BUILD_TIMEOUT = 1800
+NAME_PATTERN = re.compile(r"^[A-Za-z0-9_.-]+$")
+BINARY_PATTERN = re.compile(r"(?:^|[\s;&|(])(?:\./)?(build/(?:sim|unit)_[A-Za-z0-9_]+/Vtb)(?=$|[\s;&|)])")
+SIM_RUN_PLUSARGS = ("+verilator+rand+reset+2", "+verilator+seed+")
+
+
+class ListError(Exception):
+    pass
+
+
+class Test:
+    def __init__(self, name, kind, command, timeout):
+        self.name = name
+        self.kind = kind
+        self.command = command
+        self.timeout = timeout
+        self.binaries = sorted(set(BINARY_PATTERN.findall(command)))
+
+
+def parse_list(path):
+    if not os.path.isfile(path):
+        raise ListError(f"{path}: missing")
+    tests = []
+    names = set()
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            where = f"{path}:{number}"
+            parts = line.split(None, 2)
+            if len(parts) < 3:
+                raise ListError(f"{where}: expected 'name kind command', got: {line}")
+            name, kind, rest = parts
+            if not NAME_PATTERN.match(name):
+                raise ListError(f"{where}: bad test name {name!r}")
+            if name in names:
+                raise ListError(f"{where}: duplicate test name {name}")
+            if kind not in KINDS:
+                raise ListError(f"{where}: kind must be one of {', '.join(KINDS)}, got {kind!r}")
+
+            # Options come between the kind and the command
+            timeout = DEFAULT_TIMEOUT
+            while True:
+                match = re.match(r"timeout=(\S+)\s+(.*)$", rest)
+                if not match:
+                    break
+                if not re.fullmatch(r"[1-9][0-9]*", match.group(1)):
+                    raise ListError(f"{where}: bad timeout {match.group(1)!r}")
+                timeout = int(match.group(1))
+                rest = match.group(2).strip()
+            if not rest or rest.startswith("timeout="):
+                raise ListError(f"{where}: no command for {name}")
+            if kind == "py":
+                try:
+                    shlex.split(rest)
+                except ValueError as error:
+                    raise ListError(f"{where}: cannot split command: {error}")
+
+            test = Test(name, kind, rest, timeout)
+            if kind == "sim" and test.binaries:
+                missing = [arg for arg in SIM_RUN_PLUSARGS if arg not in rest]
+                if missing:
+                    raise ListError(f"{where}: {name} runs a Verilator binary without {' '.join(missing)}")
+            names.add(name)
+            tests.append(test)
+    if not tests:
+        raise ListError(f"{path}: no tests listed")
+    return tests
+
+
+def parse_known(path, tests):
+    known = {}
+    if not os.path.exists(path):
+        return known
+    names = {test.name for test in tests}
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.rstrip("\n")
+            if not line.strip() or line.lstrip().startswith("#"):
+                continue
+            parts = line.split("\t", 1)
+            if len(parts) != 2 or not parts[0].strip() or not parts[1].strip():
+                raise ListError(f"{path}:{number}: expected 'name<TAB>reason', got: {line}")
+            name = parts[0].strip()
+            if name not in names:
+                raise ListError(f"{path}:{number}: {name} is not in the test list")
+            known[name] = parts[1].strip()
+    return known
+
+
+def run_logged(command, log_path, timeout, cwd, shell=True, header=""):
+    """Run a command into a log file. Returns (exit code or None on timeout, output)."""
+    os.makedirs(os.path.dirname(log_path), exist_ok=True)
+    with open(log_path, "w") as log:
+        log.write(header)
+        log.write(f"$ {command if shell else shlex.join(command)}\n")
+        log.flush()
+        process = subprocess.Popen(
+            command,
+            shell=shell,
+            cwd=cwd,
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            stdin=subprocess.DEVNULL,
+            start_new_session=True,
+            executable="/bin/bash" if shell else None,
+        )
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            # Kill the whole process group so simulators started by make go too
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    with open(log_path, errors="replace") as log:
+        output = log.read()
+    return code, output
+
+
+def judge(test, code, output):
+    """Returns (passed, reason)."""
+    if code is None:
+        return False, f"timeout after {test.timeout} s"
+    if test.kind == "sim":
+        lines = output.splitlines()
+        if any("TEST FAILED" in line for line in lines):
+            return False, "TEST FAILED in output"
+        if any("%Error" in line for line in lines):
+            return False, "%Error in output"
+        if code != 0:
+            return False, f"exit code {code}"
+        if not any("TEST PASSED" in line for line in lines):
+            return False, "no TEST PASSED line"
+        return True, ""
+    if code != 0:
+        return False, f"exit code {code}"
+    return True, ""
+
+
+class Runner:
+    """Builds the Verilator binaries a test names once, then runs the test."""
+
+    def __init__(self, root, log_dir, label=""):
+        self.root = root
+        self.label = label
+        self.log_dir = log_dir
+        self.build_lock = threading.Lock()
+        self.build_locks = {}
+        self.build_results = {}
+
+    def build(self, binary):
+        with self.build_lock:
+            lock = self.build_locks.setdefault(binary, threading.Lock())
+        with lock:
+            if binary not in self.build_results:
+                log_name = "build_" + binary.split("/")[1] + ".log"
+                log_path = os.path.join(self.log_dir, log_name)
+                start = time.monotonic()
+                print(f"{self.label}build {binary} ...", flush=True)
+                command = ["make", "--no-print-directory", binary]
+                code, _ = run_logged(command, log_path, BUILD_TIMEOUT, self.root, shell=False)
+                seconds = time.monotonic() - start
+                passed = code == 0
+                status = "OK" if passed else f"FAILED, see {log_path}"
+                print(f"{self.label}build {binary} ... {status} ({seconds:.1f} s)", flush=True)
+                self.build_results[binary] = passed
+            return self.build_results[binary]
+
+    def run(self, test):
+        """Returns (passed, built, reason, seconds)."""
+        for binary in test.binaries:
+            if not self.build(binary):
+                return False, False, f"build of {binary} failed", 0.0
+        start = time.monotonic()
+        log_path = os.path.join(self.log_dir, test.name + ".log")
+        header = f"# test {test.name} ({test.kind}), timeout {test.timeout} s\n"
+        if test.kind == "py":
+            command = [sys.executable] + shlex.split(test.command)
+            code, output = run_logged(command, log_path, test.timeout, self.root, False, header)
+        else:
+            code, output = run_logged(test.command, log_path, test.timeout, self.root, True, header)
+        passed, reason = judge(test, code, output)
+        seconds = time.monotonic() - start
+        with open(log_path, "a") as log:
+            log.write(f"# {'PASS' if passed else 'FAIL'} {reason} ({seconds:.1f} s)\n")
+        return passed, True, reason, seconds
+
+
+def default_jobs():
+    jobs = os.cpu_count() or 1
+    if os.environ.get("CI"):
+        jobs = min(jobs, 2)
+    return jobs
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the tests of dv/tests/list.txt.")
+    parser.add_argument("names", nargs="*", help="run only these tests")
+    parser.add_argument("-j", "--jobs", type=int, default=default_jobs())
+    parser.add_argument("--list", default="dv/tests/list.txt")
+    parser.add_argument("--known", default="dv/tests/known_failing.txt")
+    parser.add_argument("--logs", default="build/logs")
+    args = parser.parse_args()
+
+    root = os.getcwd()
+    try:
+        tests = parse_list(args.list)
+        known = parse_known(args.known, tests)
+    except ListError as error:
+        print(f"error: {error}", flush=True)
+        return 2
+    if args.names:
+        unknown = sorted(set(args.names) - {test.name for test in tests})
+        if unknown:
+            print(f"error: not in {args.list}: {' '.join(unknown)}")
+            return 2
+        tests = [test for test in tests if test.name in args.names]
+
+    total = len(tests)
+    print(f"running {total} tests, {args.jobs} at a time, logs in {args.logs}", flush=True)
+    runner = Runner(root, args.logs)
+    results = {}
+    done = 0
+    print_lock = threading.Lock()
+
+    def work(test):
+        nonlocal done
+        passed, _, reason, seconds = runner.run(test)
+        with print_lock:
+            done += 1
+            status = "PASS" if passed else "FAIL"
+            note = f" {reason}" if reason else ""
+            tag = " (known)" if test.name in known else ""
+            print(f"[{done}/{total}] {test.name} ... {status}{tag}{note} ({seconds:.1f} s)", flush=True)
+        results[test.name] = passed
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for future in [pool.submit(work, test) for test in tests]:
+            future.result()
+
+    passed = [test.name for test in tests if results[test.name]]
+    failed = [test.name for test in tests if not results[test.name] and test.name not in known]
+    still_known = [test.name for test in tests if not results[test.name] and test.name in known]
+    fixed = [name for name in passed if name in known]
+
+    if failed:
+        print(f"failed: {' '.join(failed)}")
+    if fixed:
+        print(f"fixed, remove from known_failing: {' '.join(fixed)}")
+    if still_known:
+        print("known issues: " + " ".join(f"{name} ({known[name]})" for name in still_known))
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
