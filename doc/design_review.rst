@@ -1,0 +1,145 @@
+=============
+Design review
+=============
+
+The plan of record was reviewed before design work by reviewers who had no part in
+it. They worked concrete cases through the plan and recomputed its budgets. A
+second review of the plan added six cases (R-1 to R-6). Every finding below held
+for the plan and was fixed in the specification or the design. The last column
+names the test or run that covers the finding, or says that none exists yet.
+
+Severity is high where the case corrupts data, loses a repair or hangs, and
+medium where it misses a target or a feature.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - Three single-cell fails in different words of one physical row never make
+       the row must-repair when the test looks at one read, so a repairable map is
+       called unrepairable.
+     - high
+     - A row is must-repair when its stored I/Os and the read's new I/Os together
+       exceed C.
+     - not yet, the fail CAM is not built
+   * - DR-2
+     - A chain rotation needing the whole cluster isolated waits forever, or moves
+       the repair ports of memories in functional use.
+     - high
+     - Per-segment bypass and clock-gated hold selected by the memory's isolation.
+     - not yet, the repair chain is not built. Functional traffic beside a run is
+       tested by ``bist_func_concurrent``
+   * - DR-3
+     - A toggle handshake on the register WDR creates or loses requests when only
+       one clock domain is reset.
+     - high
+     - Four-phase request and acknowledge idle at zero, the core accepts only after
+       seeing the request low, the core's reset state reaches ``tck``.
+     - ``reset_trst``, ``reset_wrstn``, ``reset_core``
+   * - DR-4
+     - A fuse record torn by ``rst_n`` decodes as a wrong repair or stops decoding.
+     - high
+     - Ascending blow order, commit bit blown last after verify, committed records
+       only. Superseded in part by R-1.
+     - not yet, the fuse controller is not built
+   * - DR-5
+     - A spare-pass mapping looks like a fused spare, an abort leaves untested
+       spares in service, supersede leaves a pending bit.
+     - high
+     - Test bit per spare, abort clears test mappings before isolation ends,
+       supersede clears pending with valid.
+     - not yet, the repair chain is not built
+   * - DR-6
+     - A run started right after reset sees fused spares as unused, and fuse
+       programming rotates a chain under a run.
+     - high
+     - REPAIR_READY gates a start, runs and fuse programming exclude each other.
+     - start refusal before REPAIR_READY is not reachable in this build. RUN_ERR
+       codes are tested by ``reg_run``
+   * - DR-7
+     - Bit-level readout without a window can never read 96 of 128 bits.
+     - medium
+     - I/O select mask before the compare OR tree, 32-bit windows chosen by
+       software, held read data after the stop.
+     - ``bist_readout_s72``, ``bist_readout_t128``
+   * - DR-8
+     - The plan counted 10,000 to 13,000 um2 against the 7,081 um2 target.
+     - high
+     - Clock-gated register groups, one program store read port, a lagging counter
+       copy, one transfer cell per port, one INTEST register per cluster.
+     - ``make synth`` reports area per unit against the allowance table
+   * - DR-9
+     - A two-stage CAM update forwarding only one row loses entries on back-to-back
+       fails to different rows.
+     - high
+     - Stage one only masks and extracts, stage two does match to write in one
+       cycle.
+     - not yet, the fail CAM is not built
+   * - DR-10
+     - Chained priority encoders over 128 I/Os take about 2.1 ns.
+     - medium
+     - Lowest and highest failing I/O in parallel, third found by an OR with both
+       cleared.
+     - not yet, the fail CAM is not built
+   * - DR-11
+     - Admitting one memory per cycle per controller chains four adds.
+     - medium
+     - One admission per cycle for the block, candidate and weight registered a
+       cycle ahead.
+     - ``sched_random`` checks the budget bound. ``make synth`` times the
+       admission path before placement
+   * - DR-12
+     - A test-time window that includes the spare pass and setup doubles the time.
+     - medium
+     - The window runs from the first read or write to done, setup commands come
+       before it.
+     - ``bist_test_time_a0`` to ``bist_test_time_a3``
+   * - R-1
+     - A record appended after a torn one starts on the torn record's commit bit,
+       so the torn record decodes as committed and the new repair is lost.
+     - high
+     - COMMIT placed right after START. A started record without commit is
+       skipped by its maximum length by both decoder and writer.
+     - not yet, the fuse controller is not built. Planned in the test plan
+   * - R-2
+     - Fuse programming cannot read pending spares of memories already back in
+       functional use without moving their repair ports.
+     - high
+     - Fuse programming isolates the memories whose segments it rotates.
+     - not yet, the fuse controller is not built. Planned in the test plan
+   * - R-3
+     - A dead sense amplifier or word line in the main array condemns good spares
+       in the spare pass.
+     - high
+     - Each spare records its failing crossing lines, BIRA rejects only
+       assignments that leave such a cell uncovered.
+     - not yet, the spare pass is not built. Planned in the test plan
+   * - R-4
+     - A short ``rst_n`` pulse that ``tck`` does not sample leaves a register
+       access hanging.
+     - high
+     - The core's reset state reaches ``tck`` through a flag set asynchronously
+       by ``rst_n``.
+     - ``reset_pulse`` (a short pulse between ``tck`` edges, and ``rst_n``
+       while ``tck`` is stopped)
+   * - R-5
+     - WBR update values drive macro enables and clock gates straight from
+       ``tck``, so Update-Transfer-Update under CLAMP gives runt clocks.
+     - high
+     - Each update bit passes a two-flop ``clk`` synchronizer before the enable
+       multiplexer.
+     - ``wrapper_hold`` (Update-Transfer-Update under CLAMP, enables change
+       only on ``clk`` edges)
+   * - R-6
+     - Per-collar extraction and update logic of 32 fail CAMs exceeds the
+       1,700 um2 allowance on its own.
+     - high
+     - CAM storage stays per collar, extraction and update are shared per
+       cluster, failing memories are rerun one at a time to fill their CAMs.
+     - not yet, the fail CAM is not built

@@ -1,0 +1,148 @@
+==========
+Test plan
+==========
+
+The block is verified at the top level against one transaction-level reference
+model. The model and the top-level tests are written from the interface
+specification alone. Where the design and the specification disagree, the
+specification decides which of the two is fixed. The March controller is the
+only unit with a testbench of its own.
+
+Environment
+===========
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - location
+     - contents
+   * - reference model
+     - ``dv/model``
+     - Python model of the microcode, orders, backgrounds, scramble tables, fault
+       classes, diagnosis and SECDED code. It writes the expected files in
+       ``dv/tests/cases`` and measures the detection target.
+   * - testbench
+     - ``dv/tb``
+     - module-based SystemVerilog top ``tb_top`` with bus-functional tasks for
+       JTAG, each WSP and APB, single-port and two-port SRAM models with spares,
+       repair ports and fault injection, and an eFuse model
+   * - bound checkers
+     - ``dv/sva``
+     - handshake, FIFO, arbiter and isolation assertions bound into the design
+   * - unit testbench
+     - ``dv/unit/march``
+     - the controller's op stream checked against the model cycle by cycle
+   * - OpenOCD
+     - ``dv/openocd``
+     - remote_bitbang server in the testbench, OpenOCD reading IDCODE and
+       shifting IR and DR
+
+Every simulation starts from random initial state (Verilator ``--x-initial
+unique`` with ``+verilator+rand+reset+2``) on a fixed seed named in the test
+list, runs with assertions on, and has a cycle watchdog, so a hang fails. The
+test list is ``dv/tests/list.txt``. ``make test`` runs every line of it and
+closes with one line of passed and failed counts.
+
+Invariants
+==========
+
+.. list-table::
+   :header-rows: 1
+
+   * - invariant
+     - checked by
+   * - functional outputs hold the safe value while ``test_active`` is high
+     - port checker in ``tb_top``, active in every test
+   * - a memory reported PASS holds no injected fault that the model says the
+       run detects
+     - result check after every BIST scenario
+   * - the summed weight of memories under test never exceeds BUDGET
+     - port checker on ``test_active`` in the scheduler tests, and a bound
+       assertion in the scheduler
+   * - no register access is performed twice, performed late or lost across a
+       reset of one domain
+     - reset tests on every access path
+   * - a repair never exceeds the spares and covers every failing cell
+     - not yet, BIRA is not built
+   * - decoded fuse contents equal the merged solution
+     - not yet, the fuse controller is not built
+
+Cover points
+============
+
+.. list-table::
+   :header-rows: 1
+
+   * - area
+     - cover points
+   * - TAP
+     - every instruction, every TAP state, SEGSEL with one and with all clusters,
+       TDO on the falling edge
+   * - wrappers
+     - every WIR instruction through the TAP and through each WSP, handover
+       between them, SAFE, CLAMP, PRELOAD, INTEST, Update-Transfer-Update
+   * - register path
+     - every register read and written through APB and WDR_REG, APB and WDR
+       writing one register in one cycle, unmapped address, wrong strobes,
+       protected writes during a run, W1C against a hardware set
+   * - resets
+     - ``trst_n``, WRSTN and ``rst_n`` each alone during an access and during a
+       run, an access in the first cycle after each reset, a short ``rst_n``
+       pulse between ``tck`` edges, ``rst_n`` while ``tck`` is stopped
+   * - scheduler
+     - single batch, several batches, a memory heavier than the budget, random
+       weights and budgets, abort
+   * - engine
+     - every built-in algorithm, order and background on each shape, a user
+       program with a pause, abort in mid-element, stop-on-fail, stop-at
+   * - diagnosis
+     - start at N, FIFO full with and without stop-on-fail, every readout window
+       on S72 and T128
+   * - collars
+     - functional traffic on every shape, SECDED correction and detection, a
+       T128 same-address read and write, a run beside functional traffic,
+       ``tck`` stopped in mid-shift during a run
+   * - targets
+     - test time on every shape, detection of the strongest algorithm per shape
+
+Targets
+=======
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - figure
+     - measured by
+   * - test time
+     - ``k*W + 8*(E+1)`` cycles per batch on every shape
+     - ``make test`` (``bist_test_time_a0`` to ``bist_test_time_a3`` print each figure)
+   * - detection
+     - at least 99% of single faults per shape for March SS-R. Idempotent and
+       state coupling between two cells of one class in one word are outside
+       the theory of a March test over two class values, because both cells are
+       always written alike. ``make detect`` prints them separately.
+     - ``make detect``, also run by ``make test``
+   * - BIRA
+     - 99.5% of 2,000 random repairable maps per shape
+     - not yet, BIRA is not built
+   * - area
+     - at most 7,081 um2 for the Full default
+     - ``make synth``
+
+Planned cases for units not yet built
+=====================================
+
+These cases are part of the plan and have no test yet.
+
+* A fuse record torn after its parity bit, followed by reprogramming and a
+  reboot, decodes the new record and skips the torn one.
+* Fuse programming of a memory that is back in functional use isolates it during
+  the rotation, and its user's traffic is untouched outside that window.
+* A memory with a dead sense amplifier and a dead word line in the main array is
+  repaired with one spare row and one spare column, its other spares staying
+  good.
+* A column fault read back to back in fast-row order fills the CAM without loss.
+* A faulty spare row, a CAM overflow in mid-element, and cumulative repair where
+  new fails conflict with fused spares.
