@@ -145,7 +145,8 @@ module wm_wrapper_sva (
     input logic updatewr,
     input logic wr_safe,
     input logic wr_clamp,
-    input logic wr_intest
+    input logic wr_intest,
+    input logic wr_hold
 );
 
   // Mark the first edge after an asynchronous reset
@@ -168,6 +169,13 @@ module wm_wrapper_sva (
   a_modes_change_at_update :
   assert property (!fresh_q && !$stable(modes) |-> $past(selectwir && updatewr));
 
+  // Check hold
+  a_hold_is_any_mode :
+  assert property (wr_hold == |modes);
+
+  c_hold_across_mode_change :
+  cover property (wr_hold && $past(wr_hold) && !$stable(modes));
+
 endmodule
 
 // WDR_REG four-phase handshake, tck side
@@ -175,6 +183,7 @@ module wm_wdr_reg_sva (
     input logic        tck,
     input logic        wrst_n,
     input logic        select,
+    input logic        shift,
     input logic        capture,
     input logic        update,
     input logic        wso,
@@ -187,7 +196,8 @@ module wm_wdr_reg_sva (
     input logic        pending,
     input logic        busy,
     input logic        blocked,
-    input logic        error
+    input logic        error,
+    input logic        captured_error
 );
 
   // Mark the first edge after an asynchronous reset
@@ -203,8 +213,9 @@ module wm_wdr_reg_sva (
   default disable iff (!wrst_n);
 
   wire [42:0] payload = {wr_write, wr_addr, wr_wdata};
-  wire        refused_capture = select && capture && busy;
-  wire        idle_in_scan = select && !update && !capture;
+  wire        refused_scan = select && !update && (capture || shift) && busy;
+  wire        rest_of_scan = select && !update && !capture;
+  wire        accepted_capture = select && capture && !update && !busy;
 
   // Check request phases
   a_req_held_until_ack :
@@ -224,7 +235,7 @@ module wm_wdr_reg_sva (
   assert property (blocked |-> !wso);
 
   a_refused_scan_not_issued :
-  assert property (refused_capture ##1 idle_in_scan [* 0: $] ##1 update |=> !$rose(wr_req));
+  assert property (refused_scan ##1 rest_of_scan [* 0: $] ##1 update |=> !$rose(wr_req));
 
   // Check core reset answers
   a_core_reset_sets_error :
@@ -236,6 +247,9 @@ module wm_wdr_reg_sva (
   a_update_in_core_reset_no_request :
   assert property (select && update && !blocked && !core_up |=> !wr_req && error);
 
+  a_capture_after_core_reset_shows_error :
+  assert property (accepted_capture && (!core_up || error) |=> captured_error);
+
   // Cover handshake cases
   c_request :
   cover property ($rose(wr_req));
@@ -245,6 +259,9 @@ module wm_wdr_reg_sva (
 
   c_error_by_core_reset :
   cover property (pending && !core_up);
+
+  c_refused_shift :
+  cover property (select && shift && !capture && !update && busy && !blocked);
 
 endmodule
 
@@ -287,26 +304,29 @@ bind wm_wrapper wm_wrapper_sva u_wrapper_sva (
     .wrst_n   (wrst_n),
     .selectwir(selectwir),
     .updatewr (updatewr),
-    .wr_safe  (wr_safe),
+    .wr_safe  (wr_instr_q == 3'b010),
     .wr_clamp (wr_clamp),
-    .wr_intest(wr_intest)
+    .wr_intest(wr_intest),
+    .wr_hold  (wr_hold)
 );
 
 bind wm_wdr_reg wm_wdr_reg_sva u_wdr_reg_sva (
-    .tck     (tck),
-    .wrst_n  (wrst_n),
-    .select  (select),
-    .capture (capture),
-    .update  (update),
-    .wso     (wso),
-    .wr_req  (wr_req),
-    .wr_write(wr_write),
-    .wr_addr (wr_addr),
-    .wr_wdata(wr_wdata),
-    .ack_seen(wdr_ack_s2),
-    .core_up (wdr_core_up),
-    .pending (wdr_pending),
-    .busy    (wdr_busy),
-    .blocked (wdr_blocked),
-    .error   (wdr_err_q)
+    .tck           (tck),
+    .wrst_n        (wrst_n),
+    .select        (select),
+    .shift         (shift),
+    .capture       (capture),
+    .update        (update),
+    .wso           (wso),
+    .wr_req        (wr_req),
+    .wr_write      (wr_write),
+    .wr_addr       (wr_addr),
+    .wr_wdata      (wr_wdata),
+    .ack_seen      (wdr_ack_s2),
+    .core_up       (wdr_core_up),
+    .pending       (wdr_pending),
+    .busy          (wdr_busy),
+    .blocked       (wdr_blocked),
+    .error         (wdr_err_q),
+    .captured_error(wdr_shift_q[WDR_ERROR_BIT])
 );

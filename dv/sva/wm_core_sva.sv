@@ -84,13 +84,19 @@ endmodule
 
 // APB slave port
 module wm_apb_sva (
-    input logic clk,
-    input logic rst_n,
-    input logic psel,
-    input logic penable,
-    input logic pready,
-    input logic pslverr,
-    input logic rq_valid
+    input logic        clk,
+    input logic        rst_n,
+    input logic [11:0] paddr,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [31:0] pwdata,
+    input logic        pready,
+    input logic        pslverr,
+    input logic        rq_valid,
+    input logic        rq_write,
+    input logic [ 9:0] rq_addr,
+    input logic [31:0] rq_wdata
 );
 
   default clocking cb @(posedge clk);
@@ -106,6 +112,16 @@ module wm_apb_sva (
 
   a_request_in_access :
   assert property (rq_valid |-> psel && penable && !pready);
+
+  // Request the transfer on the bus, from the captured copy
+  a_request_matches_bus :
+  assert property (rq_valid |-> rq_addr == paddr[11:2] && rq_write == pwrite &&
+                   (!pwrite || rq_wdata == pwdata));
+
+  // Hold ready low in reset. The first edge in reset is not checked, because a reset that is
+  // already low at time zero gives the simulator no edge to clear the flops with.
+  a_no_ready_in_reset :
+  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> !pready);
 
   // Insert exactly one wait state
   a_first_cycle_waits :
@@ -131,7 +147,11 @@ module wm_sched_sva #(
     input logic [   3:0] release_all_s,
     input logic [NC-1:0] sched_busy,
     input logic [NC-1:0] ctrl_batch_start,
-    input logic [NC-1:0] ctrl_busy
+    input logic [NC-1:0] ctrl_busy,
+    input logic          run_start,
+    input logic [NC-1:0] ctrl_batch_done,
+    input logic [NC-1:0] ctrl_list_stop,
+    input logic          sched_aborted
 );
 
   default clocking cb @(posedge clk);
@@ -160,6 +180,11 @@ module wm_sched_sva #(
   c_admit :
   cover property (|admit_all_s);
 
+  // Report a stop-on-fail list end as an abort
+  a_list_stop_aborts :
+  assert property ((|(ctrl_batch_done & ctrl_list_stop & sched_busy)) && !run_start |=>
+                   sched_aborted);
+
 endmodule
 
 bind wm_regmap wm_regmap_sva u_regmap_sva (
@@ -183,11 +208,17 @@ bind wm_reg_xing wm_reg_xing_sva u_reg_xing_sva (
 bind wm_apb wm_apb_sva u_apb_sva (
     .clk     (clk),
     .rst_n   (rst_n),
+    .paddr   (paddr),
     .psel    (psel),
     .penable (penable),
+    .pwrite  (pwrite),
+    .pwdata  (pwdata),
     .pready  (pready),
     .pslverr (pslverr),
-    .rq_valid(rq_valid)
+    .rq_valid(rq_valid),
+    .rq_write(rq_write),
+    .rq_addr (rq_addr),
+    .rq_wdata(rq_wdata)
 );
 
 bind wm_sched wm_sched_sva #(
@@ -201,5 +232,9 @@ bind wm_sched wm_sched_sva #(
     .release_all_s   (release_all_s),
     .sched_busy      (sched_busy),
     .ctrl_batch_start(ctrl_batch_start),
-    .ctrl_busy       (ctrl_busy)
+    .ctrl_busy       (ctrl_busy),
+    .run_start       (run_start),
+    .ctrl_batch_done (ctrl_batch_done),
+    .ctrl_list_stop  (ctrl_list_stop),
+    .sched_aborted   (sched_aborted)
 );

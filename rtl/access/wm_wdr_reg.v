@@ -71,23 +71,26 @@ module wm_wdr_reg (
     end
   end
 
-  // Refuse the rest of a scan whose capture met a pending access, up to its update or
-  // the next capture. The access may end before that update, which must still not issue.
+  // Refuse the rest of a scan whose capture or shift met a busy register, up to its update.
+  // A scan need not capture, so a shift alone must refuse too. The access may end before
+  // that update, which must still not issue.
   always @(posedge tck or negedge wrst_n) begin
     if (!wrst_n) begin
       wdr_refused_q <= 1'b0;
-    end else if (!select) begin
+    end else if (!select || update) begin
       wdr_refused_q <= 1'b0;
     end else if (capture) begin
       wdr_refused_q <= wdr_busy;
-    end else if (update) begin
-      wdr_refused_q <= 1'b0;
+    end else if (shift && wdr_busy) begin
+      wdr_refused_q <= 1'b1;
     end
   end
 
-  // Capture the last response, or shift
+  // Capture the last response, or shift. The core flag sets straight from rst_n, ahead of
+  // the clk-side reset of the response, so a capture that sees cleared data sees the flag.
+  wire wdr_capture_error = wr_err | wdr_err_q | wdr_core_down;
   wire [WDR_REG_W-1:0] wdr_capture_value = {
-    {CAPTURE_PAD_W{1'b0}}, wr_err | wdr_err_q, wr_rdata, 1'b1
+    {CAPTURE_PAD_W{1'b0}}, wdr_capture_error, wr_rdata, 1'b1
   };
 
   wm_clk_gate u_shift_gate (

@@ -15,9 +15,9 @@ module wm_wrapper #(
     input              transferdr,
     input              wsi,
     output             wso,
-    output             wr_safe,
     output             wr_clamp,
     output             wr_intest,
+    output             wr_hold,
     output [NPORT-1:0] wr_upd,
     output [     71:0] wr_intest_data,
     output [      3:0] wr_intest_collar,
@@ -37,9 +37,9 @@ module wm_wrapper #(
 
   reg  [WIR_W-1:0] wr_wir_q;
   reg  [WIR_W-1:0] wr_instr_q;
-  reg              wr_safe_q;
   reg              wr_clamp_q;
   reg              wr_intest_q;
+  reg              wr_hold_q;
   reg              wr_wby_q;
   reg              wr_wso_mux;
   wire             wr_wdr_wso;
@@ -72,18 +72,20 @@ module wm_wrapper #(
   end
 
   // Update instruction and mode flops.
-  // The modes cross into clk through synchronizers, so each is its own flop.
+  // The hold is a flop of its own, so that it stays high through a change between two
+  // holding modes whose bits reach clk at different times. SAFE needs no flop, because it
+  // is the hold with neither CLAMP nor INTEST.
   always @(posedge tck or negedge wrst_n) begin
     if (!wrst_n) begin
       wr_instr_q  <= WIR_BYPASS;
-      wr_safe_q   <= 1'b0;
       wr_clamp_q  <= 1'b0;
       wr_intest_q <= 1'b0;
+      wr_hold_q   <= 1'b0;
     end else if (selectwir && updatewr) begin
       wr_instr_q  <= wr_wir_q;
-      wr_safe_q   <= (wr_wir_q == WIR_SAFE);
       wr_clamp_q  <= (wr_wir_q == WIR_CLAMP);
       wr_intest_q <= (wr_wir_q == WIR_INTEST);
+      wr_hold_q   <= (wr_wir_q == WIR_SAFE) | (wr_wir_q == WIR_CLAMP) | (wr_wir_q == WIR_INTEST);
     end
   end
 
@@ -152,8 +154,8 @@ module wm_wrapper #(
   end
 
   assign wso       = wr_wso_mux;
-  assign wr_safe   = wr_safe_q;
   assign wr_clamp  = wr_clamp_q;
   assign wr_intest = wr_intest_q;
+  assign wr_hold   = wr_hold_q;
 
 endmodule

@@ -213,7 +213,7 @@ module wm_ctrl #(
       else if (eng_stopped) ctrl_stopped_q <= 1'b1;
 
       if (run_start) ctrl_wrapper_abort_q <= 1'b0;
-      else if (hold && eng_busy) ctrl_wrapper_abort_q <= 1'b1;
+      else if (hold && (eng_busy || abort)) ctrl_wrapper_abort_q <= 1'b1;
     end
   end
 

@@ -359,9 +359,9 @@ module wm_mbist_core (
         localparam [31:0] STAGES = CL_STAGES[c*32+:32];
 
         wire             wrst_n = wsp_wrstn[c] & trst_n;
-        wire             wr_safe;
         wire             wr_clamp;
         wire             wr_intest;
+        wire             wr_hold;
         wire [NPORT-1:0] wr_upd;
         wire [     71:0] wr_intest_data;
         wire [      3:0] wr_intest_collar;
@@ -375,6 +375,7 @@ module wm_mbist_core (
         wire [     31:0] wr_rdata;
         wire             wr_err;
         wire [      2:0] hold_modes;
+        wire [      1:0] mode_sync;
         wire [NPORT-1:0] clamp_upd;
 
         // Wrapper
@@ -391,9 +392,9 @@ module wm_mbist_core (
             .transferdr      (wr_transferdr[c]),
             .wsi             (wr_wsi[c]),
             .wso             (wr_wso[c]),
-            .wr_safe         (wr_safe),
             .wr_clamp        (wr_clamp),
             .wr_intest       (wr_intest),
+            .wr_hold         (wr_hold),
             .wr_upd          (wr_upd),
             .wr_intest_data  (wr_intest_data),
             .wr_intest_collar(wr_intest_collar),
@@ -431,14 +432,20 @@ module wm_mbist_core (
 
         // Synchronize hold modes and clamp bits
         wm_sync2 #(
-            .WIDTH      (3),
-            .RESET_VALUE(3'b000)
+            .WIDTH      (2),
+            .RESET_VALUE(2'b00)
         ) u_mode_sync (
             .clk  (clk),
             .rst_n(srst_n),
-            .d    ({wr_intest, wr_clamp, wr_safe}),
-            .q    (hold_modes)
+            .d    ({wr_intest, wr_clamp}),
+            .q    (mode_sync)
         );
+
+        // Isolate from the hold alone and let the mode bits choose the enables, so a change
+        // between two holding modes never opens the memories for a cycle.
+        assign hold_modes = {
+          cl_hold[c] & mode_sync[1], cl_hold[c] & mode_sync[0], cl_hold[c] & ~|mode_sync
+        };
 
         wm_sync2 #(
             .WIDTH      (NPORT),
@@ -450,7 +457,17 @@ module wm_mbist_core (
             .q    (clamp_upd)
         );
 
-        assign cl_hold[c] = |hold_modes;
+        // The hold has a synchronizer of its own, so it stays high through a change between two
+        // holding modes, and the register path does not load the collars' mode nets.
+        wm_sync2 #(
+            .WIDTH      (1),
+            .RESET_VALUE(1'b0)
+        ) u_hold_sync (
+            .clk  (clk),
+            .rst_n(srst_n),
+            .d    (wr_hold),
+            .q    (cl_hold[c])
+        );
 
         // Controller
         wire [             1:0] sp_op;

@@ -144,16 +144,19 @@ module wm_regmap #(
 
   wire [3:0] busy_all_s;
   wire [3:0] stopped_all_s;
+  wire [3:0] sweep_all_s;
   wire [NC-1:0] store_busy_s;
   wire [NC-1:0] algo_bad_s;
   wire [NC-1:0] held_sel_s;
 
   assign busy_all_s    = {{(4 - NC) {1'b0}}, sched_busy};
   assign stopped_all_s = {{(4 - NC) {1'b0}}, ctrl_diag_stopped};
+  assign sweep_all_s   = {{(4 - NC) {1'b0}}, ctrl_readout_busy};
 
   wire                 any_busy_s = |sched_busy;
   wire                 ctrl_busy_s = busy_all_s[acc_ctrl_s];
   wire                 ctrl_stopped_s = stopped_all_s[acc_ctrl_s];
+  wire                 ctrl_sweep_s = sweep_all_s[acc_ctrl_s];
 
   // Check start
   reg  [RUN_ERR_W-1:0] start_reason_s;
@@ -171,23 +174,36 @@ module wm_regmap #(
   wire start_refused_s = start_req_s & (start_reason_s != RUN_ERR_NONE);
 
   wire wr_refused_s = acc_write_s & (acc_ro_s | (prot_p_s & any_busy_s) |
-      (sel_prog_s & (|store_busy_s)) | (prot_b_s & ctrl_busy_s) | (prot_r_s & ~ctrl_stopped_s) |
-      start_refused_s);
-  wire wr_ok_s = acc_valid_s & acc_write_s & acc_mapped_s & ~wr_refused_s;
-  wire rd_ok_s = acc_valid_s & ~acc_write_s & acc_mapped_s;
+      (sel_prog_s & (|store_busy_s)) | (prot_b_s & ctrl_busy_s) |
+      (prot_r_s & (~ctrl_stopped_s | ctrl_sweep_s)) | start_refused_s);
+  assign rs_err = acc_valid_s & (~acc_mapped_s | wr_refused_s);
 
-  assign rs_err    = acc_valid_s & (~acc_mapped_s | wr_refused_s);
+  // Enable writes per register from its own select and protection
+  // A granted write selects exactly one register, so each enable needs only the refusals of its
+  // own register, which keeps the wide accept term of the error answer off the enables.
+  wire acc_read_s = acc_valid_s & ~acc_write_s;
+  wire wr_idle_s = acc_write_s & ~any_busy_s;
 
   // Run control pulses
-  assign run_start = wr_ok_s & start_req_s;
+  assign run_start = start_req_s & ~start_refused_s;
 
   genvar c;
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_abort
-      assign run_abort[c] = wr_ok_s & sel_run_ctrl_s &
+      assign run_abort[c] = acc_write_s & sel_run_ctrl_s & ~start_refused_s &
           (acc_wdata_s[RUN_CTRL_ABORT_ALL_BIT] | acc_wdata_s[RUN_CTRL_ABORT_LSB+c]);
     end
   endgenerate
+
+  // Load reset values while in reset
+  // Configuration fields have no reset flops. They load these buses through their gates while
+  // rst_n is low, one bus per reset bit value, shared by every field.
+  wire [31:0] load_clear_s = acc_wdata_s & {32{rst_n}};
+  wire [31:0] load_set_s = acc_wdata_s | {32{~rst_n}};
+  wire [BUDGET_W-1:0] load_budget_s = (load_set_s[BUDGET_W-1:0] & BUDGET_RESET) |
+      (load_clear_s[BUDGET_W-1:0] & ~BUDGET_RESET);
+  wire [15:0] load_pause_s = (load_set_s[15:0] & PAUSE_RESET) | (load_clear_s[15:0] & ~PAUSE_RESET);
+  wire load_spare_unused = |{load_set_s, load_clear_s};
 
   // Track last refusal
   reg [RUN_ERR_W-1:0] run_err_q;
@@ -195,7 +211,7 @@ module wm_regmap #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_err_q <= RUN_ERR_NONE;
-    end else if (acc_valid_s & start_req_s & sel_run_ctrl_s) begin
+    end else if (start_req_s) begin
       run_err_q <= start_reason_s;
     end
   end
@@ -214,7 +230,7 @@ module wm_regmap #(
       ({{(IRQ_W - 1) {1'b0}}, |overflow_any_s} << IRQ_OVERFLOW_BIT) |
       ({{(IRQ_W - 1) {1'b0}}, sched_abort_evt} << IRQ_ABORT_BIT);
 
-  wire irq_clear_en_s = wr_ok_s & sel_irq_status_s;
+  wire irq_clear_en_s = acc_write_s & sel_irq_status_s;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,13 +242,12 @@ module wm_regmap #(
   end
 
   wm_regmap_field #(
-      .WIDTH      (IRQ_W),
-      .RESET_VALUE({IRQ_W{1'b0}})
+      .WIDTH(IRQ_W)
   ) u_irq_enable (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (wr_ok_s & sel_irq_enable_s),
-      .d    (acc_wdata_s[IRQ_W-1:0] & IRQ_LIVE_MASK),
+      .en   (acc_write_s & sel_irq_enable_s),
+      .d    (load_clear_s[IRQ_W-1:0] & IRQ_LIVE_MASK),
       .q    (irq_enable_s)
   );
 
@@ -240,13 +255,12 @@ module wm_regmap #(
 
   // Budget
   wm_regmap_field #(
-      .WIDTH      (BUDGET_W),
-      .RESET_VALUE(BUDGET_RESET)
+      .WIDTH(BUDGET_W)
   ) u_budget (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (wr_ok_s & sel_budget_s),
-      .d    (acc_wdata_s[BUDGET_W-1:0]),
+      .en   (wr_idle_s & sel_budget_s),
+      .d    (load_budget_s),
       .q    (cfg_budget)
   );
 
@@ -258,13 +272,12 @@ module wm_regmap #(
     for (w = 0; w < SEL_WORDS; w = w + 1) begin : g_run_sel
       localparam integer SW = (NM - 32 * w > 32) ? 32 : NM - 32 * w;
       wm_regmap_field #(
-          .WIDTH      (SW),
-          .RESET_VALUE({SW{1'b0}})
+          .WIDTH(SW)
       ) u_sel (
           .clk  (clk),
           .rst_n(rst_n),
-          .en   (wr_ok_s & sel_run_sel_s & (acc_glob_s[0] == w)),
-          .d    (acc_wdata_s[SW-1:0]),
+          .en   (wr_idle_s & sel_run_sel_s & (acc_glob_s[0] == w)),
+          .d    (load_clear_s[SW-1:0]),
           .q    (cfg_run_sel[32*w+:SW])
       );
     end
@@ -278,14 +291,16 @@ module wm_regmap #(
   generate
     for (w = 0; w < WEIGHT_WORDS; w = w + 1) begin : g_weight
       localparam integer WW = (NM * WEIGHT_W - 32 * w > 32) ? 32 : NM * WEIGHT_W - 32 * w;
+      wire [WW-1:0] load_weight_s = (load_set_s[WW-1:0] & WEIGHT_RESET[WW-1:0]) |
+          (load_clear_s[WW-1:0] & ~WEIGHT_RESET[WW-1:0]);
+
       wm_regmap_field #(
-          .WIDTH      (WW),
-          .RESET_VALUE(WEIGHT_RESET[WW-1:0])
+          .WIDTH(WW)
       ) u_weight (
           .clk  (clk),
           .rst_n(rst_n),
-          .en   (wr_ok_s & sel_weight_s & (acc_glob_s[2:0] == w)),
-          .d    (acc_wdata_s[WW-1:0]),
+          .en   (wr_idle_s & sel_weight_s & (acc_glob_s[2:0] == w)),
+          .d    (load_weight_s),
           .q    (cfg_weight[32*w+:WW])
       );
     end
@@ -297,10 +312,10 @@ module wm_regmap #(
   assign result_all_s = {{(NUM_RESULT_REGS * 32 - NM * RES_W) {1'b0}}, sched_result};
 
   // Program store access
-  assign ps_we        = wr_ok_s & sel_prog_s;
+  assign ps_we        = acc_write_s & sel_prog_s & ~(|store_busy_s);
   assign ps_waddr     = acc_glob_s[4:0];
   assign ps_wdata     = acc_wdata_s[ELEM_W-1:0];
-  assign ps_rd        = rd_ok_s & sel_prog_s;
+  assign ps_rd        = acc_read_s & sel_prog_s;
   assign ps_raddr     = acc_glob_s[4:0];
 
   // Controller blocks
@@ -312,71 +327,67 @@ module wm_regmap #(
         localparam integer FIRST = wm_cl_first(CL_MEMS, c);
         localparam integer MEMS = wm_cl_mems(CL_MEMS, c);
 
-        wire                 acc_this_s = sel_ctrl_s & (acc_ctrl_s == c);
-        wire [    CFG_W-1:0] cfg_s;
-        wire [         15:0] pause_s;
-        wire [         15:0] diag_start_s;
+        wire acc_this_s = sel_ctrl_s & (acc_ctrl_s == c);
+        wire wr_ctrl_s = acc_write_s & acc_this_s & ~sched_busy[c];
+        wire                 wr_readout_s = acc_write_s & acc_this_s & ctrl_diag_stopped[c] &
+            ~ctrl_readout_busy[c] & (acc_creg_s == CREG_READOUT_CTRL);
+        wire [CFG_W-1:0] cfg_s;
+        wire [15:0] pause_s;
+        wire [15:0] diag_start_s;
         wire [STOP_AT_W-1:0] stop_at_s;
-        wire [          5:0] readout_s;
-        wire [    CST_W-1:0] state_s;
-        reg  [         31:0] rdata_s;
+        wire [5:0] readout_s;
+        wire [CST_W-1:0] state_s;
+        reg [31:0] rdata_s;
 
         wm_regmap_field #(
-            .WIDTH      (CFG_W),
-            .RESET_VALUE({CFG_W{1'b0}})
+            .WIDTH(CFG_W)
         ) u_cfg (
             .clk  (clk),
             .rst_n(rst_n),
-            .en   (wr_ok_s & acc_this_s & (acc_creg_s == CREG_CFG)),
-            .d    (acc_wdata_s[CFG_W-1:0]),
+            .en   (wr_ctrl_s & (acc_creg_s == CREG_CFG)),
+            .d    (load_clear_s[CFG_W-1:0]),
             .q    (cfg_s)
         );
 
         wm_regmap_field #(
-            .WIDTH      (16),
-            .RESET_VALUE(PAUSE_RESET)
+            .WIDTH(16)
         ) u_pause (
             .clk  (clk),
             .rst_n(rst_n),
-            .en   (wr_ok_s & acc_this_s & (acc_creg_s == CREG_PAUSE)),
-            .d    (acc_wdata_s[15:0]),
+            .en   (wr_ctrl_s & (acc_creg_s == CREG_PAUSE)),
+            .d    (load_pause_s),
             .q    (pause_s)
         );
 
         wm_regmap_field #(
-            .WIDTH      (16),
-            .RESET_VALUE(16'd0)
+            .WIDTH(16)
         ) u_diag_start (
             .clk  (clk),
             .rst_n(rst_n),
-            .en   (wr_ok_s & acc_this_s & (acc_creg_s == CREG_DIAG_START)),
-            .d    (acc_wdata_s[15:0]),
+            .en   (wr_ctrl_s & (acc_creg_s == CREG_DIAG_START)),
+            .d    (load_clear_s[15:0]),
             .q    (diag_start_s)
         );
 
         wm_regmap_field #(
-            .WIDTH      (STOP_AT_W),
-            .RESET_VALUE({STOP_AT_W{1'b0}})
+            .WIDTH(STOP_AT_W)
         ) u_stop_at (
             .clk  (clk),
             .rst_n(rst_n),
-            .en   (wr_ok_s & acc_this_s & (acc_creg_s == CREG_STOP_AT)),
-            .d    (acc_wdata_s[STOP_AT_W-1:0]),
+            .en   (wr_ctrl_s & (acc_creg_s == CREG_STOP_AT)),
+            .d    (load_clear_s[STOP_AT_W-1:0]),
             .q    (stop_at_s)
         );
 
-        // Readout selection is too narrow to gate
-        reg [5:0] readout_q;
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            readout_q <= 6'd0;
-          end else if (wr_ok_s & acc_this_s & (acc_creg_s == CREG_READOUT_CTRL)) begin
-            readout_q <= acc_wdata_s[5:0];
-          end
-        end
-
-        assign readout_s = readout_q;
+        wm_regmap_field #(
+            .WIDTH(6)
+        ) u_readout (
+            .clk  (clk),
+            .rst_n(rst_n),
+            .en   (wr_readout_s),
+            .d    (load_clear_s[5:0]),
+            .q    (readout_s)
+        );
 
         assign ctrl_cfg[c*16+:16] = cfg_s;
         assign ctrl_pause[c*16+:16] = pause_s;
@@ -384,9 +395,8 @@ module wm_regmap #(
         assign ctrl_stop_at[c*19+:19] = stop_at_s;
         assign ctrl_readout_collar[c*4+:4] = readout_s[ROUT_WINDOW_LSB-1:ROUT_COLLAR_LSB];
         assign ctrl_readout_window[c*2+:2] = readout_s[5:ROUT_WINDOW_LSB];
-        assign ctrl_readout_go[c] = wr_ok_s & acc_this_s & (acc_creg_s == CREG_READOUT_CTRL) &
-            acc_wdata_s[ROUT_GO_BIT];
-        assign ctrl_fifo_pop[c] = rd_ok_s & acc_this_s & (acc_creg_s == CREG_DIAG_MAP) &
+        assign ctrl_readout_go[c] = wr_readout_s & acc_wdata_s[ROUT_GO_BIT];
+        assign ctrl_fifo_pop[c] = acc_read_s & acc_this_s & (acc_creg_s == CREG_DIAG_MAP) &
             ctrl_diag_head_valid[c];
 
         // Check start conditions of this controller
@@ -436,7 +446,7 @@ module wm_regmap #(
           endcase
         end
 
-        assign ctrl_rdata_s[c*32+:32] = rdata_s;
+        assign ctrl_rdata_s[c*32+:32] = rdata_s & {32{acc_this_s}};
       end else begin : g_absent
         assign ctrl_rdata_s[c*32+:32] = 32'd0;
       end
@@ -447,29 +457,35 @@ module wm_regmap #(
   reg  [31:0] glob_rdata_s;
   wire [ 3:0] done_all_s = {{(4 - NC) {1'b0}}, sched_done};
 
+  reg  [31:0] status_s;
+
   always @(*) begin
-    glob_rdata_s = 32'd0;
-    if (sel_id_s) glob_rdata_s = REG_ID_VALUE;
-    if (sel_build_s) glob_rdata_s = BUILD_VALUE;
-    if (sel_status_s) begin
-      glob_rdata_s[STATUS_BUSY_LSB+:4]      = busy_all_s;
-      glob_rdata_s[STATUS_DONE_LSB+:4]      = done_all_s;
-      glob_rdata_s[STATUS_REPAIR_READY_BIT] = repair_ready;
-      glob_rdata_s[STATUS_FUSE_BUSY_BIT]    = fuse_busy;
-      glob_rdata_s[STATUS_ABORTED_BIT]      = sched_aborted;
-    end
-    if (sel_run_err_s) glob_rdata_s[RUN_ERR_W-1:0] = run_err_q;
-    if (sel_irq_status_s) glob_rdata_s[IRQ_W-1:0] = irq_status_q;
-    if (sel_irq_enable_s) glob_rdata_s[IRQ_W-1:0] = irq_enable_s;
-    if (sel_budget_s) glob_rdata_s[BUDGET_W-1:0] = cfg_budget;
-    if (sel_run_sel_s) glob_rdata_s = run_sel_all_s[acc_glob_s[0]*32+:32];
-    if (sel_weight_s) glob_rdata_s = weight_all_s[acc_glob_s[2:0]*32+:32];
-    if (sel_result_s) glob_rdata_s = result_all_s[acc_glob_s[2:0]*32+:32];
-    if (sel_prog_s) glob_rdata_s[ELEM_W-1:0] = ps_rdata;
+    status_s                          = 32'd0;
+    status_s[STATUS_BUSY_LSB+:4]      = busy_all_s;
+    status_s[STATUS_DONE_LSB+:4]      = done_all_s;
+    status_s[STATUS_REPAIR_READY_BIT] = repair_ready;
+    status_s[STATUS_FUSE_BUSY_BIT]    = fuse_busy;
+    status_s[STATUS_ABORTED_BIT]      = sched_aborted;
+  end
+
+  // The selects are exclusive, so the words are combined without priority
+  always @(*) begin
+    glob_rdata_s = ({32{sel_id_s}} & REG_ID_VALUE) | ({32{sel_build_s}} & BUILD_VALUE) |
+        ({32{sel_status_s}} & status_s) |
+        ({32{sel_run_err_s}} & {{(32 - RUN_ERR_W) {1'b0}}, run_err_q}) |
+        ({32{sel_irq_status_s}} & {{(32 - IRQ_W) {1'b0}}, irq_status_q}) |
+        ({32{sel_irq_enable_s}} & {{(32 - IRQ_W) {1'b0}}, irq_enable_s}) |
+        ({32{sel_budget_s}} & {{(32 - BUDGET_W) {1'b0}}, cfg_budget}) |
+        ({32{sel_run_sel_s}} & run_sel_all_s[acc_glob_s[0]*32+:32]) |
+        ({32{sel_weight_s}} & weight_all_s[acc_glob_s[2:0]*32+:32]) |
+        ({32{sel_result_s}} & result_all_s[acc_glob_s[2:0]*32+:32]) |
+        ({32{sel_prog_s}} & {{(32 - ELEM_W) {1'b0}}, ps_rdata});
   end
 
   // Return read data, zero after a write
-  wire [31:0] rd_word_s = acc_in_ctrl_s ? ctrl_rdata_s[acc_ctrl_s*32+:32] : glob_rdata_s;
-  assign rs_rdata = rd_ok_s ? rd_word_s : 32'd0;
+  // Every word is already zero unless its register is selected, so the words are ORed.
+  wire [31:0] rd_word_s = glob_rdata_s | ctrl_rdata_s[0+:32] | ctrl_rdata_s[32+:32] |
+      ctrl_rdata_s[64+:32] | ctrl_rdata_s[96+:32];
+  assign rs_rdata = acc_read_s ? rd_word_s : 32'd0;
 
 endmodule

@@ -1,8 +1,7 @@
 // Gated register field
 
 module wm_regmap_field #(
-    parameter integer             WIDTH       = 8,
-    parameter         [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}}
+    parameter integer WIDTH = 8
 ) (
     input              clk,
     input              rst_n,
@@ -14,8 +13,9 @@ module wm_regmap_field #(
   reg  [WIDTH-1:0] field_q;
   wire             field_gclk;
 
-  // Open the gate during reset as well, so the field loads its reset value even where the
-  // reset never sees a falling edge, as in a two-state simulation that starts at zero.
+  // Open the gate during reset, when d carries the reset value
+  // The field has no reset of its own: it takes its reset value from clk edges while rst_n is
+  // low, so clk must run during reset. The reset synchronizer's release gives at least two.
   wm_clk_gate u_gate (
       .clk    (clk),
       .en     (en | ~rst_n),
@@ -23,12 +23,8 @@ module wm_regmap_field #(
       .gclk   (field_gclk)
   );
 
-  always @(posedge field_gclk or negedge rst_n) begin
-    if (!rst_n) begin
-      field_q <= RESET_VALUE;
-    end else begin
-      field_q <= d;
-    end
+  always @(posedge field_gclk) begin
+    field_q <= d;
   end
 
   assign q = field_q;

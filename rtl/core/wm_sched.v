@@ -53,11 +53,15 @@ module wm_sched #(
   localparam [1:0] ST_RELEASE = 2'd3;
 
   // Rotate admission slot
+  // The first candidates are ready two cycles after a start, so the start loads the last slot
+  // and controller 0 holds the first slot in which a memory can be admitted.
   reg [SLOT_W-1:0] slot_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_q <= {SLOT_W{1'b0}};
+    end else if (run_start) begin
+      slot_q <= LAST_SLOT;
     end else if (slot_q == LAST_SLOT) begin
       slot_q <= {SLOT_W{1'b0}};
     end else begin
@@ -135,10 +139,14 @@ module wm_sched #(
         wire finish_s = offered_s & ~member_any_s & ~cand_valid_q & ~queued_any_s;
         wire release_s = (state_q == ST_RELEASE) & slot_here_s;
 
-        // End the list on abort or early batch end
+        // End the list on abort, early batch end or fill stop
         wire batch_end_s = (state_q == ST_RUN) & ctrl_batch_done[c];
         wire abort_form_s = (state_q == ST_FORM) & abort_now_s;
-        wire end_queue_s = abort_now_s | (batch_end_s & (ctrl_batch_early[c] | ctrl_list_stop[c]));
+        wire list_stop_s = batch_end_s & ctrl_list_stop[c];
+        wire end_queue_s = abort_now_s | (batch_end_s & ctrl_batch_early[c]) | list_stop_s;
+
+        // Report a fill stop as an abort, in STATUS.ABORTED and IRQ_STATUS.ABORT
+        wire abort_any_s = abort_now_s | list_stop_s;
         wire change_s = run_start | admit_s | skip_s | end_queue_s;
 
         always @(*) begin
@@ -172,7 +180,7 @@ module wm_sched #(
             end
             if (run_start | (state_d == ST_IDLE)) begin
               abort_q <= 1'b0;
-            end else if (abort_now_s) begin
+            end else if (abort_any_s) begin
               abort_q <= 1'b1;
             end
             if (run_start) begin
@@ -245,12 +253,16 @@ module wm_sched #(
         // Hand the batch to the controller
         assign ctrl_batch_start[c] = close_s;
         assign ctrl_batch_mask[c*16+:16] = {{(16 - MEMS) {1'b0}}, testing_s};
-        assign ctrl_abort[c] = run_abort[c] & (state_q == ST_RUN);
+
+        // Pass batch aborts and every hold abort
+        // A hold abort also reaches a controller that is admitting or waiting between batches, so it
+        // can flag WRAPPER_ABORT while its engine is idle.
+        assign ctrl_abort[c] = (run_abort[c] & (state_q == ST_RUN)) | (cl_hold[c] & abort_now_s);
 
         assign fail_evt_s[c] = batch_end_s & (|(testing_s & ctrl_batch_fail[c*16+:MEMS]));
         assign abort_pending_s[c] = abort_q;
-        assign abort_pending_d[c] = ~run_start & (state_d != ST_IDLE) & (abort_q | abort_now_s);
-        assign abort_seen_s[c] = abort_now_s;
+        assign abort_pending_d[c] = ~run_start & (state_d != ST_IDLE) & (abort_q | abort_any_s);
+        assign abort_seen_s[c] = abort_any_s;
 
         assign sched_busy[c] = busy_s;
         assign sched_done[c] = done_q;
