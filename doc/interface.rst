@@ -816,9 +816,12 @@ zero. The shift register holds address and data stable until the acknowledge
 returns, and the core reads them directly.
 
 While an access is pending (request high, or acknowledge not yet seen low again),
-the register ignores ShiftWR, CaptureWR and UpdateWR and WSO shows bit 0 of the
-held request, which is 0. A scan whose first bit out is 0 was therefore not
-captured, and its update was not issued. You must retry it. With ``clk`` at
+the register ignores ShiftWR, CaptureWR and UpdateWR and WSO shows 0. A scan whose
+capture or any shift meets a pending access is refused whole, and its update is
+not issued. A scan whose first bit out is 0 was therefore not captured and not
+issued, and you must retry it. A scan without a capture (an external WSP doing
+shift and update only, or a scan under WM_XFR) sees no such bit, so you should
+only use it when you know the previous access has completed. With ``clk`` at
 least four times ``tck``, an access completes within 6 ``tck`` cycles after
 Update-DR, so 6 cycles in Run-Test/Idle between scans avoid refusals.
 
