@@ -22,9 +22,11 @@ module wm_gated_reg #(
 
   generate
     if (WIDTH >= GATE_MIN_W) begin : g_gate
+      // Open the gate during reset as well, so the reset value also loads on a clock edge
+      // when the reset net gives the flops no edge of its own.
       wm_clk_gate u_gate (
           .clk    (clk),
-          .en     (en),
+          .en     (en | (HAS_RESET != 0 && !rst_n)),
           .test_en(1'b0),
           .gclk   (greg_clk)
       );
