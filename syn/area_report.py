@@ -175,10 +175,12 @@ def report(modules, design_area, top, timing_path):
     print("area: against the allowance table, um2")
     width = max(len(label) for label, _, _ in ALLOWANCES)
     missing = []
+    unbuilt_allowance = 0
     for label, allowance, units in ALLOWANCES:
         built = [unit for unit in units if unit_count.get(unit, 0)]
         if not built:
             missing.append(label)
+            unbuilt_allowance += allowance
             print(f"area:   {label:{width}s} {'not built':>10s} {allowance:7,d}")
             continue
         area = sum(unit_area[unit] for unit in built)
@@ -191,13 +193,17 @@ def report(modules, design_area, top, timing_path):
     macros = macro_area.macro_area()
     target = macro_area.TARGET_FRACTION * macros
     verdict = "PASS" if total <= target else "MISS"
-    if missing and total <= target:
-        verdict = "PASS so far"
     print("summary: ------------------------------------------------------------")
     print(f"summary: total standard-cell area {total:.2f} um2,"
           f" target {target:.2f} um2 (5% of {macros:.2f} um2): {verdict}")
     if missing:
+        # Count each missing unit at its allowance, so a pass of the built part is not
+        # mistaken for a pass of the block.
+        projected = total + unbuilt_allowance
+        projected_verdict = "PASS" if projected <= target else "MISS"
         print(f"summary: not built yet, so not in the total: {'; '.join(missing)}")
+        print(f"summary: projected with those at their allowance {projected:.2f} um2:"
+              f" {projected_verdict}")
     rows, findings = read_timing(timing_path)
     for clock, delay, slack, start, end in rows:
         check = "setup" if delay == "max" else "hold"
