@@ -217,6 +217,10 @@ module wm_wdr_reg_sva (
   wire        rest_of_scan = select && !update && !capture;
   wire        accepted_capture = select && capture && !update && !busy;
 
+  // Leave reset with no request, so no access runs on what the register held before
+  a_no_request_out_of_reset :
+  assert property (fresh_q |-> !wr_req);
+
   // Check request phases
   a_req_held_until_ack :
   assert property (wr_req && !ack_seen && core_up |=> wr_req);

@@ -10,6 +10,8 @@ module wm_collar_single_sva #(
     input logic           col_en,
     input logic           col_rd,
     input logic           col_wr,
+    input logic           rd_op,
+    input logic           wr_op,
     input logic           hold_safe,
     input logic           hold_clamp,
     input logic           hold_intest,
@@ -69,6 +71,15 @@ module wm_collar_single_sva #(
       !test_active |-> m_me == f_me && m_we == f_we && m_addr == f_addr)
   else $error("functional request not passed to the macro outside test");
 
+  // Raise the test flags only after a read or write of this batch
+  a_read_flag_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) col_rd == $past(rd_op))
+  else $error("test read flag without a read op at an enabled collar");
+
+  a_write_flag_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) col_wr == $past(wr_op))
+  else $error("test write flag without a write op at an enabled collar");
+
   // Fail only from a batch collar
   a_fail_in_batch :
   assert property (@(posedge clk) disable iff (!rst_n) col_fail |-> $past(col_en, 2))
@@ -86,6 +97,8 @@ module wm_collar_t128_sva #(
     input logic          col_en,
     input logic          col_rd,
     input logic          col_wr,
+    input logic          rd_op,
+    input logic          wr_op,
     input logic          hold_safe,
     input logic          hold_clamp,
     input logic          hold_intest,
@@ -158,6 +171,15 @@ module wm_collar_t128_sva #(
   a_fail_in_batch :
   assert property (@(posedge clk) disable iff (!rst_n) col_fail |-> $past(col_en, 2))
   else $error("fail bit raised by a collar outside the batch");
+
+  // Raise the test flags only after a read or write of this batch
+  a_read_flag_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) col_rd == $past(rd_op))
+  else $error("test read flag without a read op at an enabled collar");
+
+  a_write_flag_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) col_wr == $past(wr_op))
+  else $error("test write flag without a write op at an enabled collar");
 
 endmodule
 
@@ -251,6 +273,8 @@ bind wm_collar_s72 wm_collar_single_sva #(
     .col_en     (u_test.col_en_q),
     .col_rd     (u_test.col_rd_q),
     .col_wr     (u_test.col_wr_q),
+    .rd_op      (u_test.col_en_q && u_test.sp_op == 2'd1),
+    .wr_op      (u_test.col_en_q && u_test.sp_op == 2'd2),
     .hold_safe  (hold_safe),
     .hold_clamp (hold_clamp),
     .hold_intest(hold_intest),
@@ -284,6 +308,8 @@ bind wm_collar_s32 wm_collar_single_sva #(
     .col_en     (u_test.col_en_q),
     .col_rd     (u_test.col_rd_q),
     .col_wr     (u_test.col_wr_q),
+    .rd_op      (u_test.col_en_q && u_test.sp_op == 2'd1),
+    .wr_op      (u_test.col_en_q && u_test.sp_op == 2'd2),
     .hold_safe  (hold_safe),
     .hold_clamp (hold_clamp),
     .hold_intest(hold_intest),
@@ -310,6 +336,8 @@ bind wm_collar_t128 wm_collar_t128_sva #(
     .col_en     (u_test.col_en_q),
     .col_rd     (u_test.col_rd_q),
     .col_wr     (u_test.col_wr_q),
+    .rd_op      (u_test.col_en_q && u_test.sp_op == 2'd1),
+    .wr_op      (u_test.col_en_q && u_test.sp_op == 2'd2),
     .hold_safe  (hold_safe),
     .hold_clamp (hold_clamp),
     .hold_intest(hold_intest),
