@@ -1,0 +1,175 @@
+# wisent-mbist
+
+wisent-mbist is a memory built-in self-test block in Verilog-2005 for up to 64
+SRAM macros that sit outside it. Memories of one shape form a cluster, and each
+cluster has its own at-speed March controller, a broadcast spine, a thin collar
+per memory and an IEEE 1500 wrapper. An IEEE 1149.1 TAP, one wrapper serial port
+per cluster and an APB4 slave reach one register map. The design is aimed at
+least area at 450 MHz on ASAP7.
+
+The interface is specified in `doc/interface.rst`. The test plan is
+`doc/verification.rst`, and the design review with its cases is
+`doc/design_review.rst`.
+
+```
+            tck/tms/tdi/tdo        wsp[c]                 APB4
+                 |                    |                     |
+              +-----+   +-------------+------+         +---------+
+              | TAP |---| 1500 network       |         | APB     |
+              +-----+   | wrapper per cluster|         +----+----+
+                        | WIR WBY WBR WDR_REG|              |
+                        +---------+----------+              |
+                                  | four-phase, tck -> clk  |
+                        +---------v-------------------------v---+
+                        | register map, arbiter, scheduler, irq |
+                        +---+-----------+-----------+-----------+
+                            |           |           |
+                     +------v----+ +----v------+  program store
+                     | controller| | controller|  (24 elements,
+                     | cluster 0 | | cluster 3 |   one read port)
+                     +-----+-----+ +-----+-----+
+                           | spine (1 to 4 stages), return lines
+                  +--------+--------+
+                  |        |        |
+               collar   collar   collar ...   one per memory
+                  |        |        |
+                SRAM     SRAM     SRAM        outside the block
+```
+
+## Features
+
+- Three memory shapes: 2048x72 single-port with SECDED 64+8 in the collar,
+  512x128 with one read and one write port, and 256x32 single-port.
+- Default build of four clusters (8 + 8 x 2048x72, 16 x 512x128, 16 x 256x32)
+  and a reduced build of one memory per shape, from the same RTL and the same
+  packed cluster parameters.
+- IEEE 1149.1 TAP with IDCODE, BYPASS, a segment-select register and private
+  instructions that chain the selected wrappers. IEEE 1500 wrappers with WS_BYPASS,
+  WS_PRELOAD, WS_SAFE, WS_CLAMP, WS_INTEST on the SECDED logic and register
+  access. Two-bit transfer cells on every macro enable and clock-gate enable,
+  passed through clk synchronizers.
+- Register access over APB and over every wrapper through a four-phase crossing
+  that survives a reset of either clock domain alone.
+- March controllers with 20-bit microcode, MATS+, March C-, March SS and March SS
+  with two retention pauses in ROM, user programs in a shared 24-element store,
+  fast-row, fast-column and complement orders, four data backgrounds from per-shape
+  scramble tables, one op per cycle and element prefetch.
+- Per-memory power weights and a budget, with at most one admission per cycle.
+- Diagnosis FIFO with start at the Nth fail, stop-on-fail, drop counting,
+  stop-at an element, address and op, and bit-level readout in 32-bit windows.
+- Functional isolation with safe values and a per-memory `test_active` output.
+
+## Build and test
+
+The tools are Verilator 5.052, slang, Verible, Yosys 0.69 with read_slang,
+Python 3 and OpenOCD. `make synth` also needs OpenSTA and the ASAP7 platform of
+the OpenROAD flow scripts in `$FLOW_HOME`.
+
+The test command, which CI runs through `.ci/run`, is:
+
+```
+make lint test elab mutants
+```
+
+| target | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds, Verible format check |
+| `make test` | every line of `dv/tests/list.txt`, closing with passed and failed counts |
+| `make elab` | Yosys reads both builds and fails on a latch, loop, undriven or multiply driven net |
+| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each on a copy |
+| `make detect` | detection of the strongest algorithm per shape by the reference model |
+| `make synth` | area per unit and per collar, and static timing at the slow corner |
+
+## Measured results
+
+| figure | result | target | measured by |
+|---|---|---|---|
+| test time, MATS+, S72 / T128 / S32 | 10,248 / 2,572 / 1,288 cycles | 10,272 / 2,592 / 1,312 | `make test` (`bist_test_time_a0`) |
+| test time, March C- | 20,490 / 5,131 / 2,569 cycles | 20,536 / 5,176 / 2,616 | `make test` (`bist_test_time_a1`) |
+| test time, March SS | 45,066 / 11,275 / 5,641 cycles | 45,112 / 11,320 / 5,688 | `make test` (`bist_test_time_a2`) |
+| test time, March SS-R, pauses included in both columns | 180,234 / 45,067 / 22,537 cycles | 180,288 / 45,120 / 22,592 | `make test` (`bist_test_time_a3`) |
+| detection of March SS-R over the covered fault classes, S72 / T128 / S32 | 100% / 100% / 100% | 99% | `make detect` |
+| detection counting intra-word coupling between cells of one class | 96.2% / 96.9% / 94.9% | none | `make detect` |
+| memories under test at once, default build, budget admitting all | 48 | 48 | `make test` (`bist_default_all`) |
+| standard-cell area of the built units, Full default | 6,717 um2 | 7,081 um2 | `make synth` |
+| area with the unbuilt units at their allowance | 9,047 um2 | 7,081 um2 | `make synth` |
+| worst setup slack, clk 2.22 ns, slow corner, before placement | -1,974 ps | 0 | `make synth` |
+| worst setup slack, tck 20 ns | +5,551 ps | 0 | `make synth` |
+| tests | 52 passed, 0 failed | all pass | `make test` |
+| mutants, deliberate one-line test bugs applied to copies | 19 killed, 1 waived as equivalent, of 20 | all killed, at most two waived | `make mutants` |
+
+Test time is counted from the first cycle a macro port of the cluster carries a
+test read or write to the rise of `irq` for the controller's DONE, on the reduced
+build with one batch. The test-time target is `k*W + 8*(E+1)` plus the pause
+cycles. In the concurrent runs of the default build, each batch is checked from
+its first access to the release of its collars.
+
+Area per unit, from `make synth` (slow-corner ASAP7 RVT cells, hierarchy kept):
+
+| part | area, um2 | allowance, um2 |
+|---|---|---|
+| 48 collars (test mux, compare, isolation, readout, pipeline) | 2,895 | 1,900 |
+| 16 SECDED encoder and decoder pairs | 1,165 | 1,350 |
+| spines and return lines | 109 | 150 |
+| 4 controllers with FIFO and fetch, program store | 1,328 | 800 |
+| TAP, 1500 network, wrappers, WBR cells, INTEST registers | 370 | 300 |
+| register map, APB, scheduler | 738 | 250 |
+| top-level synchronizers and glue | 112 | none |
+| fail CAMs, repair chains, BIRA | not built | 2,330 |
+
+One collar measures 78.6 um2 on S72 (plus 72.8 um2 for its SECDED pair),
+75.4 um2 on T128 and 27.0 um2 on S32.
+
+## Known issues
+
+Each line gives an open point and its reason.
+
+- The fail CAMs, BIRA, the repair chains and the fuse controller are not built.
+  The repair ports hold 0, the eFuse outputs hold their reset values, and
+  `func_rst_n` and STATUS.REPAIR_READY follow the synchronized `rst_n`. The
+  result codes REPAIRED and UNREPAIRABLE and the interrupts UNREPAIRABLE,
+  FUSE_DONE and FUSE_ERR are never set. Their rules are in the specification and
+  their cases in the test plan.
+- The Lean variant is not built.
+- The BIRA target (99.5% of 2,000 random repairable maps per shape) is not
+  measured, because BIRA is not built.
+- The area target is missed on the projection. The built units total 6,717 um2
+  against 7,081 um2, and with the unbuilt units at their allowance the total is
+  9,047 um2. The collars, controllers, access logic and register path each exceed
+  their allowance (table above). The specification's configuration registers
+  alone (528 bits) take about 198 um2 of the 250 um2 register-path allowance.
+- Timing before placement misses at 2.22 ns. The worst clk path (-1,974 ps) runs
+  from the hold synchronizer through unbuffered nets of 600 and 136 loads into
+  the S72 SECDED decoders and out on `f72_rdata`. Register-map paths from the APB
+  capture flops through `run_start` (248 loads) miss by about 0.8 to 1.1 ns. No
+  placement or layout was run (`make pnr` is not built), so no buffered figure
+  exists.
+- Intra-word idempotent and state coupling faults between two cells of one class
+  are detected at about 50%, because a March test over two class values always
+  writes both cells alike. They are outside the classes counted for the detection
+  target and are printed separately by `make detect`.
+- Mutant m011 is waived as equivalent by reasoning (its counter is cleared on
+  entry to every state that reads it). It has not been proved with eqy or mcy.
+- `make coverage`, `make formal` and `make pnr` are not built.
+- The admission order under a budget that several controllers compete for
+  depends on timing. The model generates only schedules that do not depend on it.
+- With STOP_ON_FAIL, the result of another batch memory whose only fails come
+  from ops in flight after the stop is not defined. The model generates no such
+  case.
+- ECC INTEST needs `clk` running and the core out of reset, because the collar
+  switches to the stimulus only after the synchronized mode reaches it.
+- A WDR_REG scan without a capture cannot see that it was refused. Such scans are
+  never issued while an access is pending, but the user gets no refusal bit.
+- The mutant table holds 20 of the 30 rows so far, 12 of them in control logic.
+  The remaining rows are drawn for the units still to be built.
+
+## Layout
+
+| folder | contents |
+|---|---|
+| `rtl/` | RTL, one module per file, include files in `rtl/include`, file lists `full_default.f` and `full_reduced.f` |
+| `dv/` | reference model, testbench, bound checkers, unit testbench, OpenOCD test, generated cases |
+| `doc/` | specification, test plan, design review |
+| `syn/` | synthesis, area report and SDC |
+| `sw/` | C register header |
+| `scripts/` | lint, elaboration, test runner and mutant scripts |
