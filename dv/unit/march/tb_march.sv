@@ -1,5 +1,39 @@
 // March controller unit testbench
 
+// Read the 24 store words of a prog record, giving how many were read
+function automatic int read_prog(input string line, output logic [19:0] words[24]);
+  return $sscanf(
+      line.substr(
+          5, line.len() - 1
+      ),
+      "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+      words[0],
+      words[1],
+      words[2],
+      words[3],
+      words[4],
+      words[5],
+      words[6],
+      words[7],
+      words[8],
+      words[9],
+      words[10],
+      words[11],
+      words[12],
+      words[13],
+      words[14],
+      words[15],
+      words[16],
+      words[17],
+      words[18],
+      words[19],
+      words[20],
+      words[21],
+      words[22],
+      words[23]
+  );
+endfunction
+
 module tb_march_lane #(
     parameter int SHAPE = 0,
     parameter int NMEM  = 1,
@@ -246,36 +280,7 @@ module tb_march_lane #(
           seen_cfg = 1;
         end
         "p": begin
-          count = $sscanf(
-              line.substr(
-                  5, line.len() - 1
-              ),
-              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
-              prog[0],
-              prog[1],
-              prog[2],
-              prog[3],
-              prog[4],
-              prog[5],
-              prog[6],
-              prog[7],
-              prog[8],
-              prog[9],
-              prog[10],
-              prog[11],
-              prog[12],
-              prog[13],
-              prog[14],
-              prog[15],
-              prog[16],
-              prog[17],
-              prog[18],
-              prog[19],
-              prog[20],
-              prog[21],
-              prog[22],
-              prog[23]
-          );
+          count = read_prog(line, prog);
           if (count != 24) fail_check("bad prog record");
           for (int word = 0; word < 24; word++) begin
             if (prog[word] !== store_words[word*20+:20])
@@ -1245,36 +1250,7 @@ module tb_march;
       line = "";
       void'($fgets(line, fd));
       if (line.len() > 5 && line.substr(0, 4) == "prog ") begin
-        count = $sscanf(
-            line.substr(
-                5, line.len() - 1
-            ),
-            "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
-            prog[0],
-            prog[1],
-            prog[2],
-            prog[3],
-            prog[4],
-            prog[5],
-            prog[6],
-            prog[7],
-            prog[8],
-            prog[9],
-            prog[10],
-            prog[11],
-            prog[12],
-            prog[13],
-            prog[14],
-            prog[15],
-            prog[16],
-            prog[17],
-            prog[18],
-            prog[19],
-            prog[20],
-            prog[21],
-            prog[22],
-            prog[23]
-        );
+        count = read_prog(line, prog);
         if (count != 24) begin
           $display("ERROR bad prog record in %s", path);
           rd_errors++;
