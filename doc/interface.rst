@@ -855,7 +855,7 @@ WDR_REG ports reach the same map through one arbiter. Bits not listed read 0 and
 ignore writes. Reset values apply at ``rst_n``.
 
 Access types: RW read/write, RO read only (writes refused), WO write only (reads
-return 0), W1C write one to clear, RP read with pop side effect.
+return 0), W1C write one to clear, RP read with pop side effect (writes refused).
 
 Global registers
 ----------------
@@ -1313,7 +1313,8 @@ memory does not fit waits for other batches to end.
 A batch runs as follows: ENABLE commands for its collars, the algorithm, a
 drain of ``L + 3`` cycles, RELEASE_ALL, the result update, then the release of
 the batch's weight. When a controller has no memory left, it sets
-STATUS.DONE[c] and IRQ_STATUS.DONE[c] and goes idle. A run is active while any
+STATUS.DONE[c] and IRQ_STATUS.DONE[c] and goes idle. A controller of a built
+cluster with no selected memory therefore sets DONE a few cycles after the start. A run is active while any
 controller is busy. The test-time window of a batch runs from its first read or
 write to its done.
 
