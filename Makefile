@@ -11,9 +11,11 @@ BUILDS := default reduced
 RTL_FORMAT_FILES = $(sort $(shell find rtl -name '*.v' -o -name '*.vh'))
 VERIBLE_FORMAT := verible-verilog-format --flagfile=.verible-format
 
-# Verilator simulation builds
+# Verilator simulation builds. Mutant copies set SIM_CFLAGS to -O0, because their
+# short tests take far less time than the C++ compile.
+SIM_CFLAGS ?= -O1
 SIM_OPTIONS := --binary --timing --assert --x-initial unique --x-assign unique \
-	-O1 -j 2 -Wno-fatal -CFLAGS -O1
+	-O1 -j 2 -Wno-fatal -CFLAGS $(SIM_CFLAGS)
 
 # Reuse compiled objects across builds and mutant copies
 ifneq ($(shell command -v ccache),)

@@ -15,6 +15,9 @@ COLUMNS = ("id", "unit", "file", "line", "old", "new", "operator", "class", "tes
 CLASSES = ("control", "datapath")
 NO_TEST = "-"
 
+# Compile mutant copies without C++ optimization, which halves their build time
+MUTANT_MAKE_ARGS = ("SIM_CFLAGS=-O0",)
+
 
 class TableError(Exception):
     pass
@@ -182,7 +185,7 @@ def main():
             result, why, seconds = "GONE", problem, 0.0
         else:
             logs = os.path.join(copy_root, "build", "logs")
-            runner = run_tests.Runner(copy_root, logs, label=f"{mutant_id}: ")
+            runner = run_tests.Runner(copy_root, logs, label=f"{mutant_id}: ", make_args=MUTANT_MAKE_ARGS)
             passed, built, why, seconds = runner.run(tests[row["test"]])
             if not built:
                 result = "NOBUILD"

@@ -157,8 +157,9 @@ def judge(test, code, output):
 class Runner:
     """Builds the Verilator binaries a test names once, then runs the test."""
 
-    def __init__(self, root, log_dir, label=""):
+    def __init__(self, root, log_dir, label="", make_args=()):
         self.root = root
+        self.make_args = list(make_args)
         self.label = label
         self.log_dir = log_dir
         self.build_lock = threading.Lock()
@@ -174,7 +175,7 @@ class Runner:
                 log_path = os.path.join(self.log_dir, log_name)
                 start = time.monotonic()
                 print(f"{self.label}build {binary} ...", flush=True)
-                command = ["make", "--no-print-directory", binary]
+                command = ["make", "--no-print-directory", *self.make_args, binary]
                 code, _ = run_logged(command, log_path, BUILD_TIMEOUT, self.root, shell=False)
                 seconds = time.monotonic() - start
                 passed = code == 0
