@@ -95,7 +95,8 @@ make lint test elab mutants
 | area with the unbuilt units at their allowance | 9,047 um2 | 7,081 um2 | `make synth` |
 | worst setup slack, clk 2.22 ns, slow corner, before placement | -1,974 ps | 0 | `make synth` |
 | worst setup slack, tck 20 ns | +5,551 ps | 0 | `make synth` |
-| tests | 52 passed, 0 failed | all pass | `make test` |
+| tests | 53 passed, 0 failed | all pass | `make test` |
+| CI on two cores from a clean clone | 13 min 8 s | about 10 min | `.ci/run` |
 | mutants, deliberate one-line test bugs applied to copies | 19 killed, 1 waived as equivalent, of 20 | all killed, at most two waived | `make mutants` |
 
 Test time is counted from the first cycle a macro port of the cluster carries a
@@ -160,6 +161,9 @@ Each line gives an open point and its reason.
   switches to the stimulus only after the synchronized mode reaches it.
 - A WDR_REG scan without a capture cannot see that it was refused. Such scans are
   never issued while an access is pending, but the user gets no refusal bit.
+- CI takes 13 min 8 s on two cores from a clean clone (`make test` 353 s with
+  three cold Verilator builds, `make mutants` 428 s), against an aim of about ten
+  minutes.
 - The mutant table holds 20 of the 30 rows so far, 12 of them in control logic.
   The remaining rows are drawn for the units still to be built.
 
