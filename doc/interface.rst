@@ -10,7 +10,8 @@ data register of any wrapper, and a tester reaches it through the IEEE 1149.1 TA
 or through each cluster's wrapper serial port (WSP).
 
 This document specifies what is seen at the ports and in the registers of the Full
-variant (top module ``wm_mbist_full``). It is written so that a testbench and a
+variant (top module ``wm_mbist_full``), and in `Lean variant`_ how the Lean
+variant (``wm_mbist_lean``) differs from it. It is written so that a testbench and a
 reference model can be built from it alone. Where it differs from the plan of
 record in the block's architecture document, the reason is given in place.
 
@@ -359,9 +360,9 @@ programmed pulse length, while ``efuse_busy`` is low at the start. ``efuse_busy`
 rises in the first cycle of the pulse and falls 1 to 4 cycles after the pulse
 ends. A blown bit reads as one and an intact bit as zero.
 
-The fuse controller is not part of the current build. Its outputs hold the reset
-values above, and ``func_rst_n`` follows the synchronized ``rst_n`` (see
-`Power-on repair and func_rst_n`_).
+The programmed pulse length is 8 cycles. The fuse controller waits for
+``efuse_busy`` to fall before the next read or pulse, and the testbench's model
+checks that no blown bit is programmed again.
 
 Per-memory port groups
 ----------------------
@@ -506,60 +507,58 @@ enable it belongs to. The S72 collar writes ``enc(f72_wdata)`` and returns the
 decoded word. A T128 functional read and write of one address in one cycle reach
 the macro unchanged, and the macro returns the old word (read before write).
 
-The repair ports hold zero in the current build, because the repair chain is not
-built yet. Their meaning for the macro is fixed now so that the memory models can
-carry it: while ``rr_valid[k]`` is high, every access to physical row
-``rr_addr[k]`` uses spare row ``k`` instead (a lower ``k`` wins if two match).
-While ``cr_valid[k]`` is high, data bit ``cr_io[k]`` of every word is stored in
-spare column ``k`` instead. Spare rows have the same columns, sense amplifiers
-and spare columns as the main array, and spare columns share the word lines of
-every row.
+The repair ports are driven by the memory's repair segment, as given in
+`Repair segments and repair ports`_.
 
 Collar isolation
 ----------------
 
-A memory is isolated while its collar is enabled for a run (see `Spine op word`_)
-or while its cluster is held by its wrapper (WS_SAFE, WS_CLAMP or WS_INTEST in
-effect). While a memory is isolated:
+A memory is isolated while its collar is enabled for a run (see `Spine op word`_),
+while its cluster is held by its wrapper (WS_SAFE, WS_CLAMP or WS_INTEST in
+effect), or while the fuse controller accesses its repair segment. While a
+memory is isolated:
 
 * ``test_active`` is high,
 * the functional read data and the S72 error flags hold 0,
 * functional requests are dropped,
 * the macro port carries only test operations, or under a wrapper hold the
-  values given in `Wrapper boundary register`_.
+  values given in `Wrapper boundary register`_, and is disabled during a
+  segment access of the fuse controller.
 
 SECDED code
 -----------
 
-The S72 collar stores a (72,64) extended Hamming code. Codeword bit ``p`` for
-``p`` from 1 to 71 is Hamming position ``p``. Check bits sit at the positions
-1, 2, 4, 8, 16, 32 and 64, and data bit ``d[j]`` sits at the ``j``-th remaining
-position in ascending order (``d[0]`` at 3, ``d[1]`` at 5, ``d[63]`` at 71). The
-check bit at position ``2^k`` is the XOR of every data position whose bit ``k``
-is set. Bit 0 makes the parity of all 72 bits even.
+The S72 collar stores a (72,64) Hsiao code. Codeword bits 63 to 0 are the data
+bits and bits 71 to 64 the check bits ``c[7:0]``. Each data bit ``d[j]`` has an
+8-bit column ``h[j]`` of odd weight:
 
-The decoder forms the syndrome ``syn``, the XOR of the positions of all ones
-among bits 1 to 71, and the overall parity ``par`` of all 72 bits.
+* ``h[j]`` for ``j`` from 0 to 55 is the ``j``-th 8-bit value of weight 3 in
+  ascending order (``h[0] = 8'h07``, ``h[1] = 8'h0B``, ``h[55] = 8'hE0``),
+* ``h[56 + n]`` for ``n`` from 0 to 7 is ``8'h1F`` rotated left by ``n`` bits
+  (``8'h1F``, ``8'h3E``, ``8'h7C``, ``8'hF8``, ``8'hF1``, ``8'hE3``, ``8'hC7``,
+  ``8'h8F``).
+
+Check bit ``c[k]`` is the XOR of every ``d[j]`` whose column has bit ``k`` set,
+so each check bit covers 26 data bits. The decoder forms the syndrome ``syn``,
+the recomputed check bits XOR the stored ones.
 
 .. list-table::
    :header-rows: 1
 
-   * - ``par``
-     - ``syn``
+   * - ``syn``
      - result
    * - 0
-     - 0
      - no error
-   * - 1
-     - 0 to 71
-     - single error at position ``syn`` (0 is the parity bit), corrected,
-       ``sec`` high
-   * - 1
-     - 72 to 127
+   * - equal to ``h[j]``
+     - data bit ``j`` in error, corrected, ``sec`` high
+   * - weight 1
+     - check bit in error, data unchanged, ``sec`` high
+   * - any other value
      - uncorrectable, ``ded`` high, data uncorrected
-   * - 0
-     - not 0
-     - double error, ``ded`` high, data uncorrected
+
+Every double error gives a syndrome of even weight and is detected. The plan of
+record's extended Hamming code needs a 72-input overall parity tree, which this
+code avoids.
 
 Test access
 ===========
@@ -878,7 +877,8 @@ Global registers
      - BUILD
      - RO
      - build
-     - [2:0] NUM_CLUSTERS, [10:4] number of memories, [16] FULL (1)
+     - [2:0] NUM_CLUSTERS, [10:4] number of memories, [16] FULL (1 in Full,
+       0 in Lean)
    * - 0x008
      - RUN_CTRL
      - WO
@@ -921,6 +921,32 @@ Global registers
      - RW, P
      - 0
      - select mask of memories 32 to 63
+   * - 0x028
+     - FUSE_CTRL
+     - WO, F
+     - 
+     - [0] PROGRAM
+   * - 0x02C
+     - FUSE_STATUS
+     - RO
+     - 0
+     - [11:0] USED, [16] NO_ROOM, [17] VERIFY_ERR, [18] BAD_INDEX, [19] SKIPPED
+   * - 0x030
+     - REPAIR_SEL
+     - RW, F
+     - 0
+     - [5:0] MEMORY, [8] GO (reads as busy)
+   * - 0x034
+     - REPAIR_DATA0
+     - RO
+     - 0
+     - spare rows 0 and 1 of the segment read by REPAIR_SEL, in bits [15:0]
+       and [31:16]
+   * - 0x038
+     - REPAIR_DATA1
+     - RO
+     - 0
+     - spare columns 0 and 1, in bits [15:0] and [31:16]
    * - 0x040 + 4n
      - WEIGHT0 to WEIGHT7
      - RW, P
@@ -938,7 +964,16 @@ Global registers
      - [19:0] program store element ``n``
 
 Protection P refuses a write while any controller is busy. Protection S refuses
-a write while any busy controller runs a program from the store. A refused write
+a write while any busy controller runs a program from the store. Protection F
+refuses a write while any controller is busy, while STATUS.FUSE_BUSY is set,
+while a REPAIR_SEL read is in progress, and before STATUS.REPAIR_READY.
+
+A REPAIR_SEL write with GO set reads the repair segment of memory MEMORY into
+REPAIR_DATA0 and REPAIR_DATA1, each spare in a 16-bit field: [8:0] ADDRESS,
+[12] VALID, [13] PENDING, [14] TEST. Spares that the shape does not have, and
+memories without spares, read 0. GO reads 1 until the data is in place, at
+most 64 cycles. The fuse bits and the segment of a memory are written only by
+the hardware, so FUSE_STATUS, REPAIR_DATA0 and REPAIR_DATA1 are read only. A refused write
 changes nothing and answers with PSLVERR, or with ERROR in WDR_REG. Fields of
 the memories and clusters that a build does not have read 0 and ignore writes.
 
@@ -961,7 +996,7 @@ Controller ``c`` (cluster ``c``) has its registers at ``0x100 + 0x40*c``.
      - RW, B
      - 0
      - [5:0] ALGO, [7:6] ORDER, [9:8] BACKGROUND, [10] STOP_ON_FAIL,
-       [11] STOP_AT_EN, [15:12] PAUSE_SHIFT
+       [11] STOP_AT_EN, [15:12] PAUSE_SHIFT, [16] REPAIR
    * - +0x04
      - PAUSE
      - RW, B
@@ -1007,6 +1042,13 @@ Controller ``c`` (cluster ``c``) has its registers at ``0x100 + 0x40*c``.
      - RO
      - 0
      - [2:0] STATE, [7:3] ELEMENT, [8] BUSY, [9] WRAPPER_ABORT
+   * - +0x28
+     - REPAIR_STATUS
+     - RO
+     - 0
+     - last memory repaired by the controller: [3:0] MEMORY (index in the
+       cluster), [6:4] OUTCOME, [11:8] NEW spares, [15:12] BAD spares,
+       [19:16] SUPERSEDED spares
 
 Protection B refuses a write while that controller is busy. Protection R refuses
 a write unless the controller is stopped (DIAG_STATUS.STOPPED) and no readout
@@ -1014,7 +1056,13 @@ sweep is running. A DIAG_MAP read
 of an empty FIFO returns 0 and pops nothing.
 
 CTRL_STATUS.STATE: 0 idle, 1 admitting, 2 setup, 3 running, 4 pause, 5 drain,
-6 stopped.
+6 stopped, 7 repair phase.
+
+REPAIR_STATUS.OUTCOME: 0 none, 1 repaired, 2 CAM overflow, 3 no cover,
+4 verify rerun failed, 5 not reproduced, 6 aborted. Its spare masks have bits
+0 and 1 for spare rows 0 and 1 and bits 2 and 3 for spare columns 0 and 1.
+An accepted start clears it, and every memory's repair updates it when the
+memory's repair ends.
 
 Arbitration and write order
 ---------------------------
@@ -1064,10 +1112,10 @@ Memory results and status
      - at least one read failed
    * - 3
      - REPAIRED
-     - reserved for repair runs
+     - failed, repaired, and the verify rerun passed
    * - 4
      - UNREPAIRABLE
-     - reserved for repair runs
+     - failed, and the repair phase found no proven repair
    * - 5
      - ABORTED
      - the run ended early without a fail
@@ -1076,7 +1124,11 @@ Memory results and status
      - selected and waiting for admission
    * - 7
      - TESTING
-     - admitted, run in progress
+     - admitted, run or repair phase in progress
+   * - 10
+     - FAIL, not reproduced
+     - failed its batch, but the repair phase's main pass captured no fail
+       cell. Bit 3 is the not-reproduced flag beside code 2
 
 An accepted start sets every selected memory of a built cluster to QUEUED and
 every other memory to NOT_RUN.
@@ -1311,8 +1363,9 @@ compete for a budget that cannot hold all their memories. A controller whose bat
 memory does not fit waits for other batches to end.
 
 A batch runs as follows: ENABLE commands for its collars, the algorithm, a
-drain of ``L + 3`` cycles, RELEASE_ALL, the result update, then the release of
-the batch's weight. When a controller has no memory left, it sets
+drain of ``L + 3`` cycles, RELEASE_ALL, the result update, the repair phase of
+its failing memories when CFG.REPAIR is set (`Repair phase`_), then the release
+of the batch's weight. When a controller has no memory left, it sets
 STATUS.DONE[c] and IRQ_STATUS.DONE[c] and goes idle. A controller of a built
 cluster with no selected memory therefore sets DONE a few cycles after the start. A run is active while any
 controller is busy. The test-time window of a batch runs from its first read or
@@ -1391,7 +1444,9 @@ Interrupts
 ``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. DONE[c] is
 set when controller ``c`` finishes its list, FAIL when any memory's result
 becomes FAIL, OVERFLOW when a FIFO entry is dropped and ABORT as above.
-UNREPAIRABLE, FUSE_DONE and FUSE_ERR are never set in the current build.
+UNREPAIRABLE is set when a memory's result becomes UNREPAIRABLE, FUSE_DONE
+when fuse programming ends without error, and FUSE_ERR when programming stops on
+an error or a decode finds an impossible record.
 
 Resets, errors and collisions
 =============================
@@ -1455,10 +1510,14 @@ Requests that meet
      - passed to the macro unchanged, the read returns the old word
    * - test reads and writes of one address on T128
      - never in one cycle, the engine issues one op per cycle
-   * - repair chain ownership between runs
-     - not yet built, rule below
-   * - fuse programming and power-on load
-     - not yet built, rule below
+   * - run start and fuse programming
+     - each refused while the other is active (RUN_ERR 3, or PSLVERR)
+   * - run start or FUSE_CTRL write during the power-on load
+     - refused (RUN_ERR 2, or PSLVERR)
+   * - REPAIR_SEL read and a run or fuse programming
+     - the REPAIR_SEL write is refused
+   * - abort or wrapper hold during a chain access of the repair phase
+     - the access completes, then the segment is restored
 
 Error table
 -----------
@@ -1487,74 +1546,329 @@ Error table
      - stop with STOP_ON_FAIL, else drop and count
    * - WDR_REG scan while an access is pending
      - not captured, not issued (first bit out 0)
+   * - CAM overflow, including in mid-element
+     - memory UNREPAIRABLE, its remaining sub-runs skipped, the batch's other
+       memories go on
+   * - spare found bad in the spare pass
+     - spare never used
+   * - no cover, or failed verify rerun
+     - memory UNREPAIRABLE, segment restored
+   * - abort or wrapper hold in the repair phase
+     - memory ABORTED, segment restored before isolation ends
+   * - fuse records do not fit
+     - NO_ROOM and FUSE_ERR, nothing blown
+   * - fuse read-back mismatch
+     - VERIFY_ERR and FUSE_ERR, programming stops
+   * - torn or bad-parity record at decode
+     - skipped, SKIPPED set, decoding goes on
+   * - record naming a memory without spares
+     - skipped, BAD_INDEX and FUSE_ERR set, decoding goes on
+   * - ``rst_n`` during fuse programming
+     - at most one torn record, skipped by later decodes
 
 Power-on repair and func_rst_n
 ==============================
 
-``func_rst_n`` stays low while ``rst_n`` is asserted. In the full design the fuse
-controller reads the eFuse array, loads the repair chains and then releases
-``func_rst_n`` and sets STATUS.REPAIR_READY. In the current build no fuse
-controller exists, so REPAIR_READY rises and ``func_rst_n`` is released in the
-first cycle after the synchronized ``rst_n`` release.
+``func_rst_n`` stays low while ``rst_n`` is asserted. After the synchronized
+release of ``rst_n`` the fuse controller reads the 64 words of the eFuse array,
+decodes the records (`Fuse records`_) and applies each one to its memory's
+repair segment. It then sets STATUS.REPAIR_READY and releases ``func_rst_n`` in
+the same cycle. ``func_rst_n`` is released in every case, whatever the fuse
+contents, so a bad fuse never hangs boot. A run start before REPAIR_READY is
+refused with RUN_ERR 2, and FUSE_CTRL and REPAIR_SEL writes are refused.
 
-Repair, fuse and capture rules not yet built
-============================================
+While ``func_rst_n`` is low the memories' users are held, so the power-on load
+writes every segment without further isolation. With a blank array the load
+takes about 64 reads, under 1,000 cycles with the testbench's eFuse model.
 
-The following rules fix the behaviour of the units that are still to be built,
-so that their tests can be planned now.
+Repair
+======
 
-Fail CAM and spare pass
------------------------
+Memories of the S72 and T128 shapes carry spare rows and spare columns
+(`Memory shapes`_). A run whose controller has CFG.REPAIR set finds the failing
+cells of every failing memory, chooses spares for them, writes them into the
+memory's repair segment and proves the repair by a rerun. Fuse programming
+later makes the proven spares permanent. Clusters of a shape without spares
+ignore CFG.REPAIR.
 
-Each repairable collar stores its fail map in a CAM of ``R + R*C`` row entries
-(physical row, up to C failing I/Os, must-repair flag) and C column entries. The
-CAM storage is per collar, but the wide extraction (lowest, highest and third
-failing I/O) and the update logic are shared by the collars of a cluster. A run
-first tests all batch memories concurrently for pass/fail, and then reruns every
-failing memory alone in its cluster to fill its CAM. This keeps the wide logic
-out of every collar and meets the area allowance for fail capture.
+Repair segments and repair ports
+--------------------------------
 
-In the spare pass, a spare row shares the main array's columns and a spare
-column shares its rows. A fail seen on a test-mapped spare therefore records the
-crossing line (the I/O for a spare row, the row for a spare column), up to C I/Os
-or R rows per spare, instead of marking the spare bad. BIRA rejects an assignment
-only when it uses a spare with a failing cell that the assignment leaves
-uncovered. A spare with more failing crossing lines than it can record is bad.
+Each repairable cluster has one repair chain with one segment per memory, in the
+cluster's memory order. A segment holds one field per spare, spare rows first:
 
-Repair chain
+.. list-table::
+   :header-rows: 1
+
+   * - bits of a field
+     - name
+     - meaning
+   * - 0
+     - VALID
+     - the spare is in service and drives its repair port
+   * - 1
+     - PENDING
+     - the spare is proven and not yet programmed into the fuses
+   * - 2
+     - TEST
+     - the spare is a test mapping of the spare pass, or a tentative spare
+       awaiting its verify rerun
+   * - 3 and up
+     - ADDRESS
+     - physical row (9 bits on S72, 8 on T128) for a spare row, I/O index
+       (7 bits) for a spare column
+
+A segment is 44 bits on S72 and 31 bits on T128. Its fields drive the memory's
+repair ports directly: ``rr_valid[k]`` and ``rr_addr[k]`` from spare row ``k``,
+``cr_valid[j]`` and ``cr_io[j]`` from spare column ``j``. The ports change only
+while the memory is isolated (`Collar isolation`_), at the rising edge of
+``clk``, and stay static otherwise. Reset clears every segment.
+
+For the macro, while ``rr_valid[k]`` is high every access to physical row
+``rr_addr[k]`` uses spare row ``k`` instead, a lower ``k`` winning if two match.
+While ``cr_valid[j]`` is high, data bit ``cr_io[j]`` of every word is stored in
+spare column ``j``, a lower ``j`` winning likewise. Spare rows have the same
+sense amplifiers and spare columns as the main array, and spare columns share
+the word lines of every row, spare rows included. The cell where spare row
+``k`` meets spare column ``j`` is therefore one cell of spare column ``j``.
+
+The chain has one owner at a time: the controller during a run, and otherwise
+the fuse controller (power-on load, fuse programming, REPAIR_SEL reads). A
+rotation of the chain passes only through the segments of memories that are
+isolated, and every other segment holds its value and its ports. Fuse
+programming and REPAIR_SEL reads isolate the memory whose segment they read or
+write for the few cycles of that access. ``test_active`` of the memory is then
+high and its user must be quiet, as for a run.
+
+Repair phase
 ------------
 
-Each cluster has one repair chain with a segment per repairable memory, in the
-cluster's memory order, the lowest memory nearest the chain output. A segment
-holds per spare a valid bit, the row address or I/O index, a pending bit and a
-test bit. A rotation passes only through the segments of isolated memories.
-Each chain has one owner at a time: a run, fuse programming or power-on loading.
+A run with repair works in two phases for each batch. The batch first runs as
+for pass/fail (`Scheduler and run control`_), all its memories at once, and that
+run alone is the one that the test-time target measures. The batch's memories
+then leave isolation, those that passed get PASS, and those that failed keep
+TESTING. Then each failing memory of the batch, in ascending order, is repaired
+alone in its cluster. The batch's weight stays reserved until the last of them
+is done, so the repair phase is always within the budget. A batch that ended
+early (abort, STOP_ON_FAIL fill, STOP_AT, a wrapper hold) gets no repair phase.
 
-Fuse records and programming
-----------------------------
+A memory's repair isolates it from the first step to the last and runs these
+steps in order:
 
-Fuse data is a list of records without a header, read in ascending bit order. A
-record is START (1), COMMIT, the 6-bit memory index, a used-spare mask of ``R+C``
-bits, the address of each used spare in mask order (physical row for rows, I/O
-index for columns), and a PARITY bit that makes the number of ones in index,
-mask, addresses and PARITY odd. The longest record (S72) is 45 bits.
+#. Read the segment. The spares with VALID set are used, the others unused.
+#. Spare pass, skipped when no spare is unused. Test-map every unused spare:
+   unused spare rows in ascending ``k`` take the lowest physical rows that no
+   used spare row serves, and unused spare columns in ascending ``j`` take the
+   lowest I/Os that no used spare column serves. They are written with VALID
+   and TEST set. Run the sub-runs, then write the segment back as read in
+   step 1.
+#. Main pass. Run the sub-runs with the used spares in place, filling the fail
+   CAM. An overflow ends the repair as UNREPAIRABLE and skips the remaining
+   sub-runs.
+#. If the CAM holds no fail cell, the fail did not reproduce. The memory ends
+   FAIL with the not-reproduced flag (result code 10).
+#. Redundancy analysis (`Redundancy analysis`_). Without a cover the memory ends
+   UNREPAIRABLE.
+#. Write the tentative segment: the new spares with VALID and TEST set, and the
+   superseded spares with VALID and PENDING cleared.
+#. Verify rerun: one run of the algorithm over the whole word.
+#. If the rerun passes, clear TEST and set PENDING of the new spares. The memory
+   ends REPAIRED. Otherwise write the segment back as read in step 1. The memory
+   ends UNREPAIRABLE.
 
-Programming appends after the last blown bit. START is blown and verified first,
-then every one bit of the index, mask, addresses and parity in ascending order,
-then the record is read back and verified, and COMMIT is blown last. A record
-whose START is blown but whose COMMIT is not is torn. The decoder and the writer
-both skip 45 bits from a torn record's START, and the writer appends only beyond
-that point. The commit bit placed right after the start bit keeps a record
-appended after a torn one from being decoded as part of it, which the plan's
-commit-last layout allowed.
+A pass runs sub-runs of the configured algorithm, order and background. The
+first ``G`` sub-runs compare one group of eight I/Os each (``iosel`` set on bits
+``8g`` to ``8g+7``, ``G`` being 9 on S72 and 16 on T128). Then, for every group
+that failed, eight sub-runs compare one I/O each, in ascending I/O order. Every
+failing read of a one-hot sub-run on I/O ``i`` gives one fail cell, the
+physical row of the read's address and I/O ``i``. Cells therefore arrive
+I/O-major, and within a sub-run in the order of the algorithm's reads, with
+repeats. A sub-run is timed like a batch run, ENABLE excepted, and the memory
+stays isolated between sub-runs.
 
-While fuse programming rotates a chain, to read the segments or to clear pending
-bits, the memories whose segments are included are isolated (``test_active``
-high, macros disabled), and their users must be quiet. The rotation restores the
-repair values. Without this, programming would either miss the pending spares of
-memories in functional use or move their repair ports under traffic.
+The diagnosis FIFO, the failing-cycle count, STOP_ON_FAIL and STOP_AT apply to
+the pass/fail batches only. Sub-runs and the verify rerun log nothing and count
+nothing.
 
-At power-on every committed record with good parity is applied in order. A later
-record overwrites the spares it names and clears any earlier spare on the same
-line. A record with a bad parity is skipped and reported, an index without a
-repairable memory sets FUSE_ERR, and ``func_rst_n`` is released in every case.
+An abort (ABORT_ALL, ABORT[c]) or a wrapper hold on the cluster during any step
+stops the sub-run at the next op. A chain access in progress completes. The
+segment is then written back as read in step 1, which clears every test-mapped
+and tentative spare, before the memory leaves isolation and before BUSY falls.
+The memory ends ABORTED, and the batch's later failing memories end FAIL.
+
+Fail CAM and spare records
+--------------------------
+
+Each repairable cluster has one fail CAM and one set of spare records beside
+its controller, serving the memory under repair. The plan of record's
+requirement is a fail CAM per collar. It is built per cluster instead, because
+per-collar storage (about 4,400 bits for 32 repairable memories) cannot fit the
+area target. The feature stands: the CAM is sized so that every map that the
+memory's spares can repair fits, and an overflow means the memory is
+unrepairable.
+
+With ``R`` spare rows and ``C`` spare columns, the CAM has ``R + R*C`` row
+entries, each holding a physical row, up to ``C`` failing I/Os and a must-repair
+flag, and ``C`` column entries, each holding an I/O. It takes one fail cell per
+cycle, back to back, and never stalls the engine.
+
+* A cell on a must-repair row or column is dropped.
+* A cell whose row has an entry adds its I/O to the entry, unless present.
+* A row whose stored and new I/Os exceed ``C`` becomes must-repair and keeps no
+  I/Os.
+* An I/O held by row entries of more than ``R`` rows, this cell's row counted,
+  becomes a must-repair column. It is removed from every row entry, and a row
+  entry left with no I/O and no must-repair flag is freed. This is evaluated
+  before a new row is refused.
+* A cell of a new row takes a free row entry.
+* More must-repair rows than ``R``, more must-repair columns than ``C``, or a
+  new row with no free entry is an overflow. Every later cell is ignored.
+
+Both rules hold in any arrival order, so every map that the spares can repair
+fits.
+
+In the spare pass the cells go to the spare records instead. Let a spare row
+``k`` serve physical row ``r`` and a spare column ``j`` serve I/O ``i`` (test
+mapping or used spare). A fail cell (row, I/O) is attributed as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cell
+     - record
+   * - on a row served by spare row ``k`` and an I/O served by spare column ``j``
+     - forbidden pair ``(k, j)``, never used together
+   * - on a row served by test-mapped spare row ``k``, other I/O
+     - crossing I/O of spare row ``k``
+   * - on an I/O served by test-mapped spare column ``j``, other row
+     - crossing row of spare column ``j``
+   * - anything else
+     - ignored
+
+A spare row records up to ``C`` distinct crossing I/Os and a spare column up to
+``R`` crossing rows. One more makes the spare bad, and a bad spare is never
+used.
+
+Redundancy analysis
+-------------------
+
+The analysis uses the available spares, those unused and not bad. Each
+must-repair row takes a spare row and each must-repair column a spare column.
+The remaining available spares are then tried in every order of rows and
+columns over the remaining fail cells, one cell per cycle, every order in
+parallel: a cell not yet covered takes the next spare of the order. Every
+assignment of physical spares to the chosen lines is checked. An assignment is
+rejected when
+
+* a new spare row has a crossing I/O that no spare column in service after the
+  repair serves, or a new spare column has a crossing row that no spare row
+  in service after the repair serves,
+* two spares in service after the repair form a forbidden pair.
+
+The first covering order, and within it the first accepted assignment, wins,
+so the result depends only on the CAM contents and the records. A new spare on
+a line that a used spare serves supersedes that spare, which is taken out of
+service with its PENDING bit. Orders are taken with rows before columns, and
+assignments with lower spare indices on lower lines first.
+
+A map that exhaustive search can repair but this analysis cannot (a cover that
+needs a spare only to serve a crossing line) is counted as a miss of the BIRA
+target and printed by ``make bira``.
+
+Repair time
+-----------
+
+The repair of one memory takes at most
+
+``S * (k*W + 8*(E+1) + P) + 256`` cycles,
+
+where ``S`` is the number of sub-runs of both passes plus one for the verify
+rerun, ``k``, ``W`` and ``E`` are as in `Test time`_, and ``P`` is the summed
+pause length of the algorithm. The constant covers the chain accesses and the
+analysis. A pass with ``F`` failing groups has ``G + 8*F`` sub-runs, so one
+failing cell costs ``2*(G + 8) + 1`` runs and a dead word line, which fails
+every group, ``2*(G + 8*G) + 1``.
+
+Fuse records
+------------
+
+Fuse data is a list of records without a header, read in ascending bit order.
+Bits before a record that are 0 are skipped. A record is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - value
+   * - START
+     - 1
+     - 1
+   * - COMMIT
+     - 1
+     - 1 once the record is complete
+   * - INDEX
+     - 6
+     - global memory index, least significant bit first
+   * - MASK
+     - ``R + C``
+     - one bit per spare, rows first, set for each spare the record names
+   * - ADDRESS
+     - 9 or 8 per named row, 7 per named column
+     - the spare's address, least significant bit first, in mask order
+   * - PARITY
+     - 1
+     - makes the number of ones in INDEX, MASK, ADDRESS and PARITY odd
+
+The longest record (S72, four spares) is 45 bits. A record whose START is set
+but whose COMMIT is not is torn. A committed record whose INDEX names no memory
+with spares is impossible. The decoder skips 45 bits from the START of a torn or
+impossible record, and skips a committed record with bad parity by its length.
+A torn or bad-parity record sets FUSE_STATUS.SKIPPED, and an impossible one sets
+FUSE_STATUS.BAD_INDEX and IRQ_STATUS.FUSE_ERR. Decoding goes on after each.
+
+A record is applied to its memory's segment: each named spare gets VALID set,
+its address, and PENDING and TEST clear. Any other spare of the same kind that
+serves the same line is taken out of service. Records are applied in order, so
+a later record overrides an earlier one on the same spare or line, which
+reproduces the supersede rule, and the decoded contents equal the merged
+repair.
+
+Fuse programming
+----------------
+
+A write of FUSE_CTRL.PROGRAM starts programming. It is refused (PSLVERR or
+ERROR) while a run is active, while FUSE_BUSY is set, and before REPAIR_READY.
+A run start during programming is refused with RUN_ERR 3. STATUS.FUSE_BUSY is
+high until programming ends.
+
+The controller first decodes the array again to find the append point, the bit
+after the last record (a torn or impossible record counting 45 bits). It reads
+every repairable segment and forms one record per memory with spares that are
+VALID and PENDING, in ascending global index, naming only those spares. If the
+records do not fit between the append point and bit 2,047, it sets NO_ROOM and
+FUSE_ERR and blows nothing. Otherwise, for each record: blow START, then every
+one bit of INDEX, MASK, ADDRESS and PARITY in ascending order, read the record
+back and compare, blow COMMIT, read it back, then clear the PENDING bits of the
+spares it names. A mismatch sets VERIFY_ERR and FUSE_ERR and stops. At the end
+FUSE_DONE is set. No bit is programmed twice, and a bit that reads 1 is never
+programmed. FUSE_STATUS.USED gives the append point after programming, or after
+the power-on decode.
+
+A reset during programming leaves at most one torn record, which the next
+decode skips, and the next programming appends beyond it.
+
+Lean variant
+============
+
+``wm_mbist_lean`` is the variant for memories that are tested but not repaired.
+It has the TAP, one WSP per cluster, the controllers, scheduler, diagnosis and
+collars of the Full variant, and no APB, fail CAM, redundancy analysis, repair
+chain, fuse controller, repair ports or eFuse port. Its IDCODE is
+``32'h1574_E001`` and BUILD.FULL reads 0. Software reaches its registers through
+WDR_REG only. The registers FUSE_CTRL, FUSE_STATUS, REPAIR_SEL, REPAIR_DATA0,
+REPAIR_DATA1 and REPAIR_STATUS do not exist in Lean and answer as unmapped
+addresses, CFG.REPAIR reads 0 and ignores writes, STATUS.REPAIR_READY is set
+from the first cycle after reset, and ``func_rst_n`` follows the synchronized
+``rst_n``. Its ports are those of the Full top less the APB, eFuse and repair
+ports.

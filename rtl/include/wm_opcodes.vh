@@ -15,6 +15,7 @@ localparam [TAP_IR_W-1:0] TAP_IR_XFR = 4'b0111;
 localparam [TAP_IR_W-1:0] TAP_IR_BYPASS = 4'b1111;
 localparam [TAP_IR_W-1:0] TAP_IR_CAPTURE = 4'b0001;
 localparam [31:0] TAP_IDCODE_DEFAULT = 32'h1574_D001;
+localparam [31:0] TAP_IDCODE_LEAN = 32'h1574_E001;
 
 // Wrapper instructions
 localparam integer WIR_W = 3;
@@ -99,6 +100,7 @@ localparam [RES_W-1:0] RES_UNREPAIRABLE = 4'd4;
 localparam [RES_W-1:0] RES_ABORTED = 4'd5;
 localparam [RES_W-1:0] RES_QUEUED = 4'd6;
 localparam [RES_W-1:0] RES_TESTING = 4'd7;
+localparam [RES_W-1:0] RES_FAIL_NOT_REPRODUCED = 4'd10;
 
 // Controller states seen in CTRL_STATUS
 localparam integer CST_W = 3;
@@ -109,6 +111,7 @@ localparam [CST_W-1:0] CST_RUN = 3'd3;
 localparam [CST_W-1:0] CST_PAUSE = 3'd4;
 localparam [CST_W-1:0] CST_DRAIN = 3'd5;
 localparam [CST_W-1:0] CST_STOPPED = 3'd6;
+localparam [CST_W-1:0] CST_REPAIR = 3'd7;
 
 // Start refusal reasons
 localparam integer RUN_ERR_W = 3;

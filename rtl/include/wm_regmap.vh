@@ -15,6 +15,11 @@ localparam [9:0] REG_IRQ_ENABLE = 10'h006;
 localparam [9:0] REG_BUDGET = 10'h007;
 localparam [9:0] REG_RUN_SEL0 = 10'h008;
 localparam [9:0] REG_RUN_SEL1 = 10'h009;
+localparam [9:0] REG_FUSE_CTRL = 10'h00A;
+localparam [9:0] REG_FUSE_STATUS = 10'h00B;
+localparam [9:0] REG_REPAIR_SEL = 10'h00C;
+localparam [9:0] REG_REPAIR_DATA0 = 10'h00D;
+localparam [9:0] REG_REPAIR_DATA1 = 10'h00E;
 localparam [9:0] REG_WEIGHT0 = 10'h010;
 localparam [9:0] REG_RESULT0 = 10'h018;
 localparam [9:0] REG_PROG0 = 10'h020;
@@ -34,6 +39,7 @@ localparam [3:0] CREG_DIAG_STATUS = 4'h6;
 localparam [3:0] CREG_READOUT_CTRL = 4'h7;
 localparam [3:0] CREG_READOUT_DATA = 4'h8;
 localparam [3:0] CREG_CTRL_STATUS = 4'h9;
+localparam [3:0] CREG_REPAIR_STATUS = 4'hA;
 
 localparam [31:0] REG_ID_VALUE = 32'h574D_0100;
 localparam [9:0] BUDGET_RESET = 10'h3FF;
@@ -69,7 +75,40 @@ localparam integer CFG_BG_LSB = 8;
 localparam integer CFG_STOP_ON_FAIL_BIT = 10;
 localparam integer CFG_STOP_AT_EN_BIT = 11;
 localparam integer CFG_PAUSE_SHIFT_LSB = 12;
-localparam integer CFG_W = 16;
+localparam integer CFG_REPAIR_BIT = 16;
+localparam integer CFG_W = 17;
+
+// BUILD fields
+localparam integer BUILD_CLUSTERS_LSB = 0;
+localparam integer BUILD_MEMS_LSB = 4;
+localparam integer BUILD_FULL_BIT = 16;
+
+// FUSE_CTRL and FUSE_STATUS fields
+localparam integer FUSE_CTRL_PROGRAM_BIT = 0;
+localparam integer FSTAT_USED_LSB = 0;
+localparam integer FSTAT_NO_ROOM_BIT = 16;
+localparam integer FSTAT_VERIFY_ERR_BIT = 17;
+localparam integer FSTAT_BAD_INDEX_BIT = 18;
+localparam integer FSTAT_SKIPPED_BIT = 19;
+
+// REPAIR_SEL and REPAIR_DATA fields
+localparam integer RSEL_MEM_LSB = 0;
+localparam integer RSEL_GO_BIT = 8;
+localparam integer RDATA_FIELD_W = 16;
+localparam integer RDATA_ADDR_LSB = 0;
+localparam integer RDATA_VALID_BIT = 12;
+localparam integer RDATA_PENDING_BIT = 13;
+localparam integer RDATA_TEST_BIT = 14;
+
+// REPAIR_STATUS fields
+localparam integer RSTAT_MEM_LSB = 0;
+localparam integer RSTAT_OUTCOME_LSB = 4;
+localparam integer RSTAT_NEW_LSB = 8;
+localparam integer RSTAT_BAD_LSB = 12;
+localparam integer RSTAT_SUPERSEDED_LSB = 16;
+
+// Result flag of a FAIL whose main pass captured no fail cell
+localparam integer RES_NOT_REPRODUCED_BIT = 3;
 
 // STOP_AT and DIAG_HEAD fields
 localparam integer DIAG_ADDR_LSB = 0;
