@@ -4,7 +4,8 @@ Design review
 
 The plan of record was reviewed before design work by reviewers who had no part in
 it. They worked concrete cases through the plan and recomputed its budgets. A
-second review of the plan added six cases (R-1 to R-6). Every finding below held
+second review of the plan added six cases (R-1 to R-6), and a review of the
+change to one fail CAM per repairable cluster added DR-13 to DR-17. Every finding below held
 for the plan and was fixed in the specification or the design. The last column
 names the test or run that covers the finding, or says that none exists yet.
 
@@ -142,4 +143,49 @@ medium where it misses a target or a feature.
      - high
      - CAM storage stays per collar, extraction and update are shared per
        cluster, failing memories are rerun one at a time to fill their CAMs.
-     - not yet, the fail CAM is not built
+       Superseded by DR-17.
+     - ``make synth`` area of the fail CAMs against their allowance
+   * - DR-13
+     - Spares of one kind were taken as interchangeable. On S72, spare row 0
+       has a failing crossing at I/O 7 and spare row 1 at I/O 9, row 300 is
+       must-repair and I/Os 9 and 12 are must-repair columns. Only spare row 1
+       on row 300 repairs the memory, so a search that takes spare row 0 first
+       calls it unrepairable. A fail between a spare row and a spare column
+       cannot be expressed as a crossing line.
+     - high
+     - The analysis also covers which physical spare takes which line, must
+       lines included, and a fail between a spare row and a spare column is
+       recorded as a forbidden pair.
+     - ``bira_unit`` maps with crossing lines and forbidden pairs against the
+       model's exhaustive search, and ``repair_dr13``
+   * - DR-14
+     - A batch fail that does not reproduce in the main pass leaves the CAM
+       empty, the analysis covers nothing with nothing, the verify rerun passes
+       and the memory is reported REPAIRED without a repair.
+     - high
+     - A memory whose main pass captures no fail cell ends FAIL with the
+       not-reproduced flag.
+     - ``repair_not_reproduced``
+   * - DR-15
+     - One-hot sub-runs on every I/O cost 145 runs per S72 and 257 per T128,
+       about 2.9 s per S72 under March SS-R with 10 ms pauses.
+     - medium
+     - Group sub-runs of eight I/Os first, one-hot sub-runs only in failing
+       groups. The specification gives the repair time as a formula.
+     - the repair tests print their repair-phase cycles against the formula
+   * - DR-16
+     - A repair whose verify rerun fails, or that is aborted in the verify
+       rerun, kept valid and pending spares that the next fuse programming
+       made permanent.
+     - medium
+     - Analysis spares are written tentative and become pending only when the
+       verify rerun passes. A failed verify or an abort restores the segment.
+     - ``repair_abort_verify``
+   * - DR-17
+     - The per-cluster CAM departs from the requirements' per-collar fail CAM.
+     - medium
+     - Kept, because per-collar storage (about 4,400 bits) cannot fit the area
+       target. The specification and the README state the departure. The CAM is
+       sized so that every map repairable with the spares fits, and an overflow
+       means unrepairable.
+     - ``make synth`` total and per-unit area against the allowance table
