@@ -5,9 +5,10 @@ Design review
 The plan of record was reviewed before design work by reviewers who had no part in
 it. They worked concrete cases through the plan and recomputed its budgets. A
 second review of the plan added six cases (R-1 to R-6), and a review of the
-change to one fail CAM per repairable cluster added DR-13 to DR-17. Every finding below held
-for the plan and was fixed in the specification or the design. The last column
-names the test or run that covers the finding, or says that none exists yet.
+change to one fail CAM per repairable cluster added DR-13 to DR-17. Every finding
+below held for the plan and was fixed in the specification or the design. The
+last column names the test or run that covers the finding, or says that none
+exists yet.
 
 Severity is high where the case corrupts data, loses a repair or hangs, and
 medium where it misses a target or a feature.
