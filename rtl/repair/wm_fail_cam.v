@@ -1,0 +1,251 @@
+// Fail CAM
+
+module wm_fail_cam (
+    clk,
+    rst_n,
+    cam_clear,
+    cam_cell_valid,
+    cmp_row,
+    cmp_io,
+    s2_row,
+    s2_io,
+    cam_overflow,
+    cam_empty,
+    cam_ent_row,
+    cam_slot_io,
+    cam_slot_valid,
+    cam_ent_must,
+    cam_col_io,
+    cam_col_valid,
+    cam_row_eq_q,
+    cam_slot_eq_q,
+    cam_col_eq_q
+);
+
+  parameter integer SHAPE = 0;
+
+  `include "wm_shapes.vh"
+  `include "wm_repair.vh"
+
+  localparam integer R = wm_shape_spare_rows(SHAPE);
+  localparam integer C = wm_shape_spare_cols(SHAPE);
+  localparam integer RW = wm_shape_row_w(SHAPE);
+  localparam integer NRE = R + R * C;
+  localparam integer NPOS = NRE * C;
+
+  input clk;
+  input rst_n;
+  input cam_clear;
+  input cam_cell_valid;
+  input [RW-1:0] cmp_row;
+  input [IO_IDX_W-1:0] cmp_io;
+  input [RW-1:0] s2_row;
+  input [IO_IDX_W-1:0] s2_io;
+  output cam_overflow;
+  output cam_empty;
+  output [NRE*RW-1:0] cam_ent_row;
+  output [NPOS*IO_IDX_W-1:0] cam_slot_io;
+  output [NPOS-1:0] cam_slot_valid;
+  output [NRE-1:0] cam_ent_must;
+  output [C*IO_IDX_W-1:0] cam_col_io;
+  output [C-1:0] cam_col_valid;
+  output [NRE-1:0] cam_row_eq_q;
+  output [NPOS-1:0] cam_slot_eq_q;
+  output [C-1:0] cam_col_eq_q;
+
+  function at_least;
+    input [NRE-1:0] vec;
+    input integer count;
+    integer i;
+    integer ones;
+    begin
+      ones = 0;
+      for (i = 0; i < NRE; i = i + 1) ones = ones + vec[i];
+      at_least = ones >= count;
+    end
+  endfunction
+
+  reg [NPOS-1:0] cam_slot_valid_q;
+  reg [ NRE-1:0] cam_must_q;
+  reg [   C-1:0] cam_col_valid_q;
+  reg            cam_overflow_q;
+  reg            cam_s2_valid_q;
+  reg [ NRE-1:0] cam_row_eq_q;
+  reg [NPOS-1:0] cam_slot_eq_q;
+  reg [   C-1:0] cam_col_eq_q;
+  reg [NPOS-1:0] cam_wr_slot;
+  reg [   C-1:0] cam_wr_col;
+  reg [NPOS-1:0] cam_clr_slot;
+  reg [ NRE-1:0] cam_set_must;
+
+  // Entry views
+  reg [ NRE-1:0] cam_ent_valid;
+  reg [ NRE-1:0] cam_ent_full;
+  reg [ NRE-1:0] cam_row_hit;
+  reg [ NRE-1:0] cam_io_held;
+  reg [NPOS-1:0] cam_slot_hit;
+  reg [ NRE-1:0] cam_alloc;
+  reg [   C-1:0] cam_col_alloc;
+  reg [NPOS-1:0] cam_first_free;
+  reg            cam_free_any;
+  reg            cam_col_free_any;
+  reg            cam_lower_full;
+  integer e, c, col;
+
+  always @(*) begin
+    cam_slot_hit = cam_slot_valid_q & cam_slot_eq_q;
+    for (e = 0; e < NRE; e = e + 1) begin
+      cam_ent_valid[e] = cam_must_q[e] | (|cam_slot_valid_q[e*C+:C]);
+      cam_ent_full[e]  = &cam_slot_valid_q[e*C+:C];
+      cam_row_hit[e]   = cam_ent_valid[e] & cam_row_eq_q[e];
+      cam_io_held[e]   = |cam_slot_hit[e*C+:C];
+    end
+  end
+
+  // Pick the lowest free entry, slot and column entry
+  always @(*) begin
+    cam_free_any     = 1'b0;
+    cam_col_free_any = 1'b0;
+    for (e = 0; e < NRE; e = e + 1) begin
+      cam_alloc[e] = ~cam_ent_valid[e] & ~cam_free_any;
+      cam_free_any = cam_free_any | ~cam_ent_valid[e];
+    end
+    for (col = 0; col < C; col = col + 1) begin
+      cam_col_alloc[col] = ~cam_col_valid_q[col] & ~cam_col_free_any;
+      cam_col_free_any   = cam_col_free_any | ~cam_col_valid_q[col];
+    end
+    for (e = 0; e < NRE; e = e + 1) begin
+      cam_lower_full = 1'b1;
+      for (c = 0; c < C; c = c + 1) begin
+        cam_first_free[e*C+c] = ~cam_slot_valid_q[e*C+c] & cam_lower_full;
+        cam_lower_full        = cam_lower_full & cam_slot_valid_q[e*C+c];
+      end
+    end
+  end
+
+  // Classify the stage-two cell
+  wire cam_live = cam_s2_valid_q & ~cam_overflow_q;
+  wire cam_on_col = |(cam_col_valid_q & cam_col_eq_q);
+  wire cam_on_must_row = |(cam_row_hit & cam_must_q);
+  wire cam_repeat = |(cam_row_hit & cam_io_held);
+  wire cam_take = cam_live & ~cam_on_col & ~cam_on_must_row & ~cam_repeat;
+  wire cam_row_known = |cam_row_hit;
+  wire cam_row_full = |(cam_row_hit & cam_ent_full);
+  wire cam_col_promote = cam_take & at_least(cam_io_held, R);
+  wire cam_row_promote = cam_take & cam_row_known & cam_row_full;
+  wire cam_add_io = cam_take & cam_row_known & ~cam_row_full & ~cam_col_promote;
+  wire cam_new_row = cam_take & ~cam_row_known & ~cam_col_promote;
+  wire cam_overflow_now = (cam_new_row & ~cam_free_any) | (cam_row_promote & at_least(
+      cam_must_q, R
+  )) | (cam_col_promote & (&cam_col_valid_q));
+  wire cam_write = ~cam_overflow_now;
+
+  // Form the writes
+  always @(*) begin
+    for (e = 0; e < NRE; e = e + 1) begin
+      cam_set_must[e] = cam_write & cam_row_promote & cam_row_hit[e];
+      for (c = 0; c < C; c = c + 1) begin
+        cam_wr_slot[e*C+c] = cam_write & ((cam_add_io & cam_row_hit[e] & cam_first_free[e*C+c]) |
+            (cam_new_row & cam_alloc[e] & (c == 0)));
+        cam_clr_slot[e*C+c] = cam_write & ((cam_col_promote & cam_slot_hit[e*C+c]) |
+            (cam_row_promote & cam_row_hit[e]));
+      end
+    end
+    cam_wr_col = {C{cam_write & cam_col_promote}} & cam_col_alloc;
+  end
+
+  // Update the flags
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cam_slot_valid_q <= {NPOS{1'b0}};
+      cam_must_q       <= {NRE{1'b0}};
+      cam_col_valid_q  <= {C{1'b0}};
+      cam_overflow_q   <= 1'b0;
+      cam_s2_valid_q   <= 1'b0;
+    end else if (cam_clear) begin
+      cam_slot_valid_q <= {NPOS{1'b0}};
+      cam_must_q       <= {NRE{1'b0}};
+      cam_col_valid_q  <= {C{1'b0}};
+      cam_overflow_q   <= 1'b0;
+      cam_s2_valid_q   <= 1'b0;
+    end else begin
+      cam_slot_valid_q <= (cam_slot_valid_q & ~cam_clr_slot) | cam_wr_slot;
+      cam_must_q       <= cam_must_q | cam_set_must;
+      cam_col_valid_q  <= cam_col_valid_q | cam_wr_col;
+      cam_overflow_q   <= cam_overflow_q | (cam_live & cam_overflow_now);
+      cam_s2_valid_q   <= cam_cell_valid;
+    end
+  end
+
+  // Store rows with their first I/O
+  // Slot zero is only ever written for the entry of the stage-two row, so its row is
+  // reloaded with the same value and one clock gate serves both fields.
+  genvar ge, gc, gj;
+
+  generate
+    for (ge = 0; ge < NRE; ge = ge + 1) begin : g_ent
+      wm_gated_reg #(
+          .WIDTH    (RW + IO_IDX_W),
+          .HAS_RESET(0)
+      ) u_row_io0 (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (cam_wr_slot[ge*C]),
+          .d    ({s2_row, s2_io}),
+          .q    ({cam_ent_row[ge*RW+:RW], cam_slot_io[ge*C*IO_IDX_W+:IO_IDX_W]})
+      );
+
+      for (gc = 1; gc < C; gc = gc + 1) begin : g_slot
+        wm_gated_reg #(
+            .WIDTH    (IO_IDX_W),
+            .HAS_RESET(0)
+        ) u_io (
+            .clk  (clk),
+            .rst_n(rst_n),
+            .en   (cam_wr_slot[ge*C+gc]),
+            .d    (s2_io),
+            .q    (cam_slot_io[(ge*C+gc)*IO_IDX_W+:IO_IDX_W])
+        );
+      end
+    end
+
+    for (gj = 0; gj < C; gj = gj + 1) begin : g_col
+      wm_gated_reg #(
+          .WIDTH    (IO_IDX_W),
+          .HAS_RESET(0)
+      ) u_io (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (cam_wr_col[gj]),
+          .d    (s2_io),
+          .q    (cam_col_io[gj*IO_IDX_W+:IO_IDX_W])
+      );
+    end
+  endgenerate
+
+  // Compare against the entries as they stand after this cycle's write
+  // The stage-two write lands at the same edge, so a written field compares the
+  // stage-two cell instead of its old value.
+  wire cam_same_row = cmp_row == s2_row;
+  wire cam_same_io = cmp_io == s2_io;
+
+  always @(posedge clk) begin
+    for (e = 0; e < NRE; e = e + 1) begin
+      cam_row_eq_q[e] <= cam_wr_slot[e*C] ? cam_same_row : cam_ent_row[e*RW+:RW] == cmp_row;
+    end
+    for (e = 0; e < NPOS; e = e + 1) begin
+      cam_slot_eq_q[e] <= cam_wr_slot[e] ? cam_same_io :
+          cam_slot_io[e*IO_IDX_W+:IO_IDX_W] == cmp_io;
+    end
+    for (col = 0; col < C; col = col + 1) begin
+      cam_col_eq_q[col] <= cam_wr_col[col] ? cam_same_io : cam_col_io[col*IO_IDX_W+:IO_IDX_W] == cmp_io;
+    end
+  end
+
+  assign cam_overflow   = cam_overflow_q;
+  assign cam_empty      = ~(|cam_slot_valid_q) & ~(|cam_must_q) & ~(|cam_col_valid_q);
+  assign cam_slot_valid = cam_slot_valid_q;
+  assign cam_ent_must   = cam_must_q;
+  assign cam_col_valid  = cam_col_valid_q;
+
+endmodule
