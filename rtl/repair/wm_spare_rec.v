@@ -1,0 +1,192 @@
+// Spare records
+
+module wm_spare_rec (
+    clk,
+    rst_n,
+    rec_clear,
+    rec_cell_valid,
+    cmp_row,
+    cmp_io,
+    s2_row,
+    s2_io,
+    rec_line_row,
+    rec_line_io,
+    rec_line_test,
+    rec_xrow_io,
+    rec_xrow_valid,
+    rec_xcol_row,
+    rec_xcol_valid,
+    rec_bad,
+    rec_forbid
+);
+
+  parameter integer SHAPE = 0;
+
+  `include "wm_shapes.vh"
+  `include "wm_repair.vh"
+
+  localparam integer R = wm_shape_spare_rows(SHAPE);
+  localparam integer C = wm_shape_spare_cols(SHAPE);
+  localparam integer RW = wm_shape_row_w(SHAPE);
+
+  input clk;
+  input rst_n;
+  input rec_clear;
+  input rec_cell_valid;
+  input [RW-1:0] cmp_row;
+  input [IO_IDX_W-1:0] cmp_io;
+  input [RW-1:0] s2_row;
+  input [IO_IDX_W-1:0] s2_io;
+  input [R*RW-1:0] rec_line_row;
+  input [C*IO_IDX_W-1:0] rec_line_io;
+  input [R+C-1:0] rec_line_test;
+  output [R*C*IO_IDX_W-1:0] rec_xrow_io;
+  output [R*C-1:0] rec_xrow_valid;
+  output [C*R*RW-1:0] rec_xcol_row;
+  output [C*R-1:0] rec_xcol_valid;
+  output [R+C-1:0] rec_bad;
+  output [R*C-1:0] rec_forbid;
+
+  // Match the arriving cell against the served lines
+  reg [R-1:0] rec_row_eq_q;
+  reg [C-1:0] rec_io_eq_q;
+  reg         rec_s2_valid_q;
+  integer rs, cs, s;
+
+  always @(posedge clk) begin
+    for (rs = 0; rs < R; rs = rs + 1) rec_row_eq_q[rs] <= cmp_row == rec_line_row[rs*RW+:RW];
+    for (cs = 0; cs < C; cs = cs + 1)
+    rec_io_eq_q[cs] <= cmp_io == rec_line_io[cs*IO_IDX_W+:IO_IDX_W];
+  end
+
+  // Attribute the cell, lower spare indices winning
+  reg [R-1:0] rec_row_win;
+  reg [C-1:0] rec_col_win;
+  reg         rec_seen;
+
+  always @(*) begin
+    rec_seen = 1'b0;
+    for (rs = 0; rs < R; rs = rs + 1) begin
+      rec_row_win[rs] = rec_row_eq_q[rs] & ~rec_seen;
+      rec_seen        = rec_seen | rec_row_eq_q[rs];
+    end
+    rec_seen = 1'b0;
+    for (cs = 0; cs < C; cs = cs + 1) begin
+      rec_col_win[cs] = rec_io_eq_q[cs] & ~rec_seen;
+      rec_seen        = rec_seen | rec_io_eq_q[cs];
+    end
+  end
+
+  wire rec_on_row = |rec_row_eq_q;
+  wire rec_on_col = |rec_io_eq_q;
+  wire rec_pair = rec_s2_valid_q & rec_on_row & rec_on_col;
+  wire rec_xrow = rec_s2_valid_q & rec_on_row & ~rec_on_col & |(rec_row_win & rec_line_test[R-1:0]);
+  wire rec_xcol = rec_s2_valid_q & rec_on_col & ~rec_on_row & |(rec_col_win & rec_line_test[R+:C]);
+
+  // Record crossing lines, one more than fits makes the spare bad
+  reg [R*C-1:0] rec_xrow_valid_q;
+  reg [C*R-1:0] rec_xcol_valid_q;
+  reg [R+C-1:0] rec_bad_q;
+  reg [R*C-1:0] rec_forbid_q;
+  reg [R*C-1:0] rec_xrow_wr;
+  reg [C*R-1:0] rec_xcol_wr;
+  reg [R+C-1:0] rec_set_bad;
+  reg [R*C-1:0] rec_set_forbid;
+  reg rec_known;
+  reg rec_placed;
+
+  always @(*) begin
+    for (rs = 0; rs < R; rs = rs + 1) begin
+      rec_known  = 1'b0;
+      rec_placed = 1'b0;
+      for (s = 0; s < C; s = s + 1) begin
+        rec_known = rec_known | (rec_xrow_valid_q[rs*C+s] &
+            (rec_xrow_io[(rs*C+s)*IO_IDX_W+:IO_IDX_W] == s2_io));
+      end
+      for (s = 0; s < C; s = s + 1) begin
+        rec_xrow_wr[rs*C+s] = rec_xrow & rec_row_win[rs] & ~rec_known & ~rec_placed &
+            ~rec_xrow_valid_q[rs*C+s];
+        rec_placed = rec_placed | ~rec_xrow_valid_q[rs*C+s];
+      end
+      rec_set_bad[rs] = rec_xrow & rec_row_win[rs] & ~rec_known & ~rec_placed;
+    end
+    for (cs = 0; cs < C; cs = cs + 1) begin
+      rec_known  = 1'b0;
+      rec_placed = 1'b0;
+      for (s = 0; s < R; s = s + 1) begin
+        rec_known = rec_known | (rec_xcol_valid_q[cs*R+s] &
+            (rec_xcol_row[(cs*R+s)*RW+:RW] == s2_row));
+      end
+      for (s = 0; s < R; s = s + 1) begin
+        rec_xcol_wr[cs*R+s] = rec_xcol & rec_col_win[cs] & ~rec_known & ~rec_placed &
+            ~rec_xcol_valid_q[cs*R+s];
+        rec_placed = rec_placed | ~rec_xcol_valid_q[cs*R+s];
+      end
+      rec_set_bad[R+cs] = rec_xcol & rec_col_win[cs] & ~rec_known & ~rec_placed;
+    end
+    for (rs = 0; rs < R; rs = rs + 1) begin
+      for (cs = 0; cs < C; cs = cs + 1) begin
+        rec_set_forbid[rs*C+cs] = rec_pair & rec_row_win[rs] & rec_col_win[cs];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_xrow_valid_q <= {(R * C) {1'b0}};
+      rec_xcol_valid_q <= {(C * R) {1'b0}};
+      rec_bad_q        <= {(R + C) {1'b0}};
+      rec_forbid_q     <= {(R * C) {1'b0}};
+      rec_s2_valid_q   <= 1'b0;
+    end else if (rec_clear) begin
+      rec_xrow_valid_q <= {(R * C) {1'b0}};
+      rec_xcol_valid_q <= {(C * R) {1'b0}};
+      rec_bad_q        <= {(R + C) {1'b0}};
+      rec_forbid_q     <= {(R * C) {1'b0}};
+      rec_s2_valid_q   <= 1'b0;
+    end else begin
+      rec_xrow_valid_q <= rec_xrow_valid_q | rec_xrow_wr;
+      rec_xcol_valid_q <= rec_xcol_valid_q | rec_xcol_wr;
+      rec_bad_q        <= rec_bad_q | rec_set_bad;
+      rec_forbid_q     <= rec_forbid_q | rec_set_forbid;
+      rec_s2_valid_q   <= rec_cell_valid;
+    end
+  end
+
+  // Store the crossing lines
+  genvar gs;
+
+  generate
+    for (gs = 0; gs < R * C; gs = gs + 1) begin : g_xrow
+      wm_gated_reg #(
+          .WIDTH    (IO_IDX_W),
+          .HAS_RESET(0)
+      ) u_io (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (rec_xrow_wr[gs]),
+          .d    (s2_io),
+          .q    (rec_xrow_io[gs*IO_IDX_W+:IO_IDX_W])
+      );
+    end
+
+    for (gs = 0; gs < C * R; gs = gs + 1) begin : g_xcol
+      wm_gated_reg #(
+          .WIDTH    (RW),
+          .HAS_RESET(0)
+      ) u_row (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (rec_xcol_wr[gs]),
+          .d    (s2_row),
+          .q    (rec_xcol_row[gs*RW+:RW])
+      );
+    end
+  endgenerate
+
+  assign rec_xrow_valid = rec_xrow_valid_q;
+  assign rec_xcol_valid = rec_xcol_valid_q;
+  assign rec_bad        = rec_bad_q;
+  assign rec_forbid     = rec_forbid_q;
+
+endmodule
