@@ -1,0 +1,650 @@
+// Redundancy analysis
+
+module wm_bira (
+    clk,
+    rst_n,
+    bira_clear,
+    bira_start,
+    cam_ent_row,
+    cam_slot_io,
+    cam_slot_valid,
+    cam_ent_must,
+    cam_col_io,
+    cam_col_valid,
+    cam_row_eq,
+    cam_slot_eq,
+    cam_col_eq,
+    rec_xrow_io,
+    rec_xrow_valid,
+    rec_xcol_row,
+    rec_xcol_valid,
+    rec_bad,
+    rec_forbid,
+    seg_used,
+    seg_row_addr,
+    seg_col_addr,
+    bira_hold,
+    bira_cmp_row,
+    bira_cmp_io,
+    bira_busy,
+    bira_done,
+    bira_ok,
+    bira_new,
+    bira_super,
+    bira_wr,
+    bira_wr_row,
+    bira_wr_io
+);
+
+  parameter integer SHAPE = 0;
+
+  `include "wm_shapes.vh"
+  `include "wm_repair.vh"
+
+  localparam integer R = wm_shape_spare_rows(SHAPE);
+  localparam integer C = wm_shape_spare_cols(SHAPE);
+  localparam integer RW = wm_shape_row_w(SHAPE);
+  localparam integer NS = R + C;
+  localparam integer NRE = R + R * C;
+  localparam integer NPOS = NRE * C;
+  localparam integer ENT_W = $clog2(NRE + 1);
+  localparam integer POS_W = $clog2(NPOS + 1);
+  localparam integer CNT_W = 2;
+  localparam integer NORD = wm_orders(R, C);
+  localparam integer ORD_W = $clog2(NORD);
+  localparam integer NPROBE = R * C + ((R > C) ? R : C);
+  localparam [POS_W-1:0] SCAN_LAST = NPOS[POS_W-1:0] - 1'b1;
+  localparam [POS_W-1:0] PROBE_LAST = NPROBE[POS_W-1:0] - 1'b1;
+  localparam [ORD_W-1:0] ORD_LAST = NORD[ORD_W-1:0] - 1'b1;
+
+  localparam integer ST_W = 3;
+  localparam [ST_W-1:0] ST_IDLE = 3'd0;
+  localparam [ST_W-1:0] ST_SCAN = 3'd1;
+  localparam [ST_W-1:0] ST_PROBE = 3'd2;
+  localparam [ST_W-1:0] ST_DRAIN = 3'd3;
+  localparam [ST_W-1:0] ST_ACCEPT = 3'd4;
+  localparam [ST_W-1:0] ST_WRITE = 3'd5;
+  localparam [ST_W-1:0] ST_HOLD = 3'd6;
+
+  // Index casts
+  // verilator lint_off UNUSEDSIGNAL
+  function [POS_W-1:0] pos_of;
+    input integer value;
+    pos_of = value[POS_W-1:0];
+  endfunction
+
+  function [ENT_W-1:0] ent_of;
+    input integer value;
+    ent_of = value[ENT_W-1:0];
+  endfunction
+
+  function [ORD_W-1:0] ord_of;
+    input integer value;
+    ord_of = value[ORD_W-1:0];
+  endfunction
+
+  function [CNT_W-1:0] cnt_of;
+    input integer value;
+    cnt_of = value[CNT_W-1:0];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  input clk;
+  input rst_n;
+  input bira_clear;
+  input bira_start;
+  input [NRE*RW-1:0] cam_ent_row;
+  input [NPOS*IO_IDX_W-1:0] cam_slot_io;
+  input [NPOS-1:0] cam_slot_valid;
+  input [NRE-1:0] cam_ent_must;
+  input [C*IO_IDX_W-1:0] cam_col_io;
+  input [C-1:0] cam_col_valid;
+  input [NRE-1:0] cam_row_eq;
+  input [NPOS-1:0] cam_slot_eq;
+  input [C-1:0] cam_col_eq;
+  input [R*C*IO_IDX_W-1:0] rec_xrow_io;
+  input [R*C-1:0] rec_xrow_valid;
+  input [C*R*RW-1:0] rec_xcol_row;
+  input [C*R-1:0] rec_xcol_valid;
+  input [NS-1:0] rec_bad;
+  input [R*C-1:0] rec_forbid;
+  input [NS-1:0] seg_used;
+  input [R*RW-1:0] seg_row_addr;
+  input [C*IO_IDX_W-1:0] seg_col_addr;
+  output bira_hold;
+  output [RW-1:0] bira_cmp_row;
+  output [IO_IDX_W-1:0] bira_cmp_io;
+  output bira_busy;
+  output bira_done;
+  output bira_ok;
+  output [NS-1:0] bira_new;
+  output [NS-1:0] bira_super;
+  output [NS-1:0] bira_wr;
+  output [R*RW-1:0] bira_wr_row;
+  output [C*IO_IDX_W-1:0] bira_wr_io;
+
+  // Number of orders of R rows and C columns
+  function integer wm_orders;
+    input integer rows;
+    input integer cols;
+    integer v;
+    integer b;
+    integer ones;
+    begin
+      wm_orders = 0;
+      for (v = 0; v < (1 << (rows + cols)); v = v + 1) begin
+        ones = 0;
+        for (b = 0; b < rows + cols; b = b + 1) ones = ones + ((v >> b) & 1);
+        if (ones == cols) wm_orders = wm_orders + 1;
+      end
+    end
+  endfunction
+
+  // Steps of order q, rows before columns, bit i set for a column at step i
+  function [3:0] wm_order_seq;
+    input integer index;
+    integer v;
+    integer b;
+    integer ones;
+    integer seen;
+    begin
+      wm_order_seq = 4'b0000;
+      seen         = 0;
+      for (v = 0; v < (1 << NS); v = v + 1) begin
+        ones = 0;
+        for (b = 0; b < NS; b = b + 1) ones = ones + ((v >> b) & 1);
+        if (ones == C) begin
+          if (seen == index) begin
+            for (b = 0; b < NS; b = b + 1) wm_order_seq[b] = ((v >> (NS - 1 - b)) & 1) == 1;
+          end
+          seen = seen + 1;
+        end
+      end
+    end
+  endfunction
+
+  function [CNT_W-1:0] ones_of;
+    input [NRE-1:0] vec;
+    integer b;
+    begin
+      ones_of = {CNT_W{1'b0}};
+      for (b = 0; b < NRE; b = b + 1) ones_of = ones_of + {{(CNT_W - 1) {1'b0}}, vec[b]};
+    end
+  endfunction
+
+  // State
+  reg [ST_W-1:0] bira_state_q;
+  reg [POS_W-1:0] bira_cnt_q;
+  reg [POS_W-1:0] bira_step_q;
+  reg bira_scan_live_q;
+  reg bira_probe_live_q;
+  reg [ORD_W-1:0] bira_ord_q;
+  reg [CNT_W-1:0] bira_rows_left_q;
+  reg [CNT_W-1:0] bira_cols_left_q;
+  reg bira_done_q;
+  reg bira_ok_q;
+  reg [NS-1:0] bira_new_q;
+  reg [NS-1:0] bira_super_q;
+  reg [R-1:0] bira_xok_row_q;
+  reg [C-1:0] bira_xok_col_q;
+  reg [R-1:0] bira_sup_row_q;
+  reg [C-1:0] bira_sup_col_q;
+
+  wire bira_in_idle = bira_state_q == ST_IDLE;
+  wire bira_in_scan = bira_state_q == ST_SCAN;
+  wire bira_in_probe = bira_state_q == ST_PROBE;
+  wire bira_in_accept = bira_state_q == ST_ACCEPT;
+  wire bira_in_write = bira_state_q == ST_WRITE;
+  wire bira_go = bira_in_idle & bira_start;
+
+  // Count spares and must-repair lines
+  wire [R-1:0] bira_avail_row = ~seg_used[R-1:0] & ~rec_bad[R-1:0];
+  wire [C-1:0] bira_avail_col = ~seg_used[R+:C] & ~rec_bad[R+:C];
+  wire [CNT_W-1:0] bira_avail_rows = ones_of({{(NRE - R) {1'b0}}, bira_avail_row});
+  wire [CNT_W-1:0] bira_avail_cols = ones_of({{(NRE - C) {1'b0}}, bira_avail_col});
+  wire [CNT_W-1:0] bira_must_rows = ones_of(cam_ent_must);
+  wire [CNT_W-1:0] bira_must_cols = ones_of({{(NRE - C) {1'b0}}, cam_col_valid});
+  wire bira_must_fit = (bira_must_rows <= bira_avail_rows) & (bira_must_cols <= bira_avail_cols);
+
+  // Feed the CAM compare, one scanned cell or probe per cycle
+  reg [RW-1:0] bira_cmp_row;
+  reg [IO_IDX_W-1:0] bira_cmp_io;
+  reg [ENT_W-1:0] bira_step_ent;
+  reg bira_step_valid;
+  integer i, e, c, rs, cs;
+
+  always @(*) begin
+    bira_cmp_row = {RW{1'b0}};
+    bira_cmp_io  = {IO_IDX_W{1'b0}};
+    if (bira_in_scan) begin
+      for (e = 0; e < NRE; e = e + 1) begin
+        for (c = 0; c < C; c = c + 1) begin
+          if (bira_cnt_q == pos_of(e * C + c)) begin
+            bira_cmp_row = cam_ent_row[e*RW+:RW];
+            bira_cmp_io  = cam_slot_io[(e*C+c)*IO_IDX_W+:IO_IDX_W];
+          end
+        end
+      end
+    end else begin
+      for (i = 0; i < C * R; i = i + 1) begin
+        if (bira_cnt_q == pos_of(i)) bira_cmp_row = rec_xcol_row[i*RW+:RW];
+      end
+      for (rs = 0; rs < R; rs = rs + 1) begin
+        if (bira_cnt_q == pos_of(C * R + rs)) bira_cmp_row = seg_row_addr[rs*RW+:RW];
+      end
+      for (i = 0; i < R * C; i = i + 1) begin
+        if (bira_cnt_q == pos_of(i)) bira_cmp_io = rec_xrow_io[i*IO_IDX_W+:IO_IDX_W];
+      end
+      for (cs = 0; cs < C; cs = cs + 1) begin
+        if (bira_cnt_q == pos_of(R * C + cs)) bira_cmp_io = seg_col_addr[cs*IO_IDX_W+:IO_IDX_W];
+      end
+    end
+  end
+
+  always @(*) begin
+    bira_step_ent   = {ENT_W{1'b0}};
+    bira_step_valid = 1'b0;
+    for (e = 0; e < NRE; e = e + 1) begin
+      for (c = 0; c < C; c = c + 1) begin
+        if (bira_step_q == pos_of(e * C + c)) begin
+          bira_step_ent   = ent_of(e);
+          bira_step_valid = bira_scan_live_q & cam_slot_valid[e*C+c];
+        end
+      end
+    end
+  end
+
+  // Run every order in parallel
+  wire [        NORD-1:0] ord_cover;
+  wire [  NORD*CNT_W-1:0] ord_rows_used;
+  wire [  NORD*CNT_W-1:0] ord_cols_used;
+  wire [NORD*R*ENT_W-1:0] ord_rowsel;
+  wire [NORD*C*POS_W-1:0] ord_colsel;
+  wire [        NORD-1:0] ord_row_hit;
+  wire [        NORD-1:0] ord_io_hit;
+  genvar go;
+
+  generate
+    for (go = 0; go < NORD; go = go + 1) begin : g_ord
+      wm_bira_order #(
+          .SHAPE(SHAPE),
+          .SEQ  (wm_order_seq(go))
+      ) u_ord (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .ord_init     (bira_go),
+          .ord_step     (bira_step_valid),
+          .ord_ent      (bira_step_ent),
+          .ord_pos      (bira_step_q),
+          .ord_rows_left(bira_rows_left_q),
+          .ord_cols_left(bira_cols_left_q),
+          .ord_row_eq   (cam_row_eq),
+          .ord_slot_eq  (cam_slot_eq),
+          .ord_cover    (ord_cover[go]),
+          .ord_rows_used(ord_rows_used[go*CNT_W+:CNT_W]),
+          .ord_cols_used(ord_cols_used[go*CNT_W+:CNT_W]),
+          .ord_rowsel   (ord_rowsel[go*R*ENT_W+:R*ENT_W]),
+          .ord_colsel   (ord_colsel[go*C*POS_W+:C*POS_W]),
+          .ord_row_hit  (ord_row_hit[go]),
+          .ord_io_hit   (ord_io_hit[go])
+      );
+    end
+  endgenerate
+
+  // Select the order under test
+  reg                   sel_cover;
+  reg     [  CNT_W-1:0] sel_rows_used;
+  reg     [  CNT_W-1:0] sel_cols_used;
+  reg     [R*ENT_W-1:0] sel_rowsel;
+  reg     [C*POS_W-1:0] sel_colsel;
+  reg                   sel_row_hit;
+  reg                   sel_io_hit;
+  integer               o;
+
+  always @(*) begin
+    sel_cover     = 1'b0;
+    sel_rows_used = {CNT_W{1'b0}};
+    sel_cols_used = {CNT_W{1'b0}};
+    sel_rowsel    = {(R * ENT_W) {1'b0}};
+    sel_colsel    = {(C * POS_W) {1'b0}};
+    sel_row_hit   = 1'b0;
+    sel_io_hit    = 1'b0;
+    for (o = 0; o < NORD; o = o + 1) begin
+      if (bira_ord_q == ord_of(o)) begin
+        sel_cover     = ord_cover[o];
+        sel_rows_used = ord_rows_used[o*CNT_W+:CNT_W];
+        sel_cols_used = ord_cols_used[o*CNT_W+:CNT_W];
+        sel_rowsel    = ord_rowsel[o*R*ENT_W+:R*ENT_W];
+        sel_colsel    = ord_colsel[o*C*POS_W+:C*POS_W];
+        sel_row_hit   = ord_row_hit[o];
+        sel_io_hit    = ord_io_hit[o];
+      end
+    end
+  end
+
+  // Probe crossing lines and used spares against the order's lines
+  wire bira_row_member = sel_row_hit | (|(cam_row_eq & cam_ent_must));
+  wire bira_io_member = sel_io_hit | (|(cam_col_eq & cam_col_valid));
+  wire bira_probe_init = (bira_in_scan & (bira_cnt_q == SCAN_LAST)) | bira_in_accept;
+
+  always @(posedge clk) begin
+    if (bira_probe_init) begin
+      bira_xok_row_q <= {R{1'b1}};
+      bira_xok_col_q <= {C{1'b1}};
+      bira_sup_row_q <= {R{1'b0}};
+      bira_sup_col_q <= {C{1'b0}};
+    end else if (bira_probe_live_q) begin
+      for (i = 0; i < C * R; i = i + 1) begin
+        for (cs = 0; cs < C; cs = cs + 1) begin
+          if (bira_step_q == pos_of(i) && i >= cs * R && i < (cs + 1) * R) begin
+            bira_xok_col_q[cs] <= bira_xok_col_q[cs] & (~rec_xcol_valid[i] | bira_row_member);
+          end
+        end
+      end
+      for (rs = 0; rs < R; rs = rs + 1) begin
+        if (bira_step_q == pos_of(C * R + rs)) bira_sup_row_q[rs] <= seg_used[rs] & bira_row_member;
+      end
+      for (i = 0; i < R * C; i = i + 1) begin
+        for (rs = 0; rs < R; rs = rs + 1) begin
+          if (bira_step_q == pos_of(i) && i >= rs * C && i < (rs + 1) * C) begin
+            bira_xok_row_q[rs] <= bira_xok_row_q[rs] & (~rec_xrow_valid[i] | bira_io_member);
+          end
+        end
+      end
+      for (cs = 0; cs < C; cs = cs + 1) begin
+        if (bira_step_q == pos_of(R * C + cs))
+          bira_sup_col_q[cs] <= seg_used[R+cs] & bira_io_member;
+      end
+    end
+  end
+
+  // Try the physical assignments of the order
+  // One line on two available spares tries the lower spare first, and as many lines as
+  // spares leave a single choice of spares, so at most two choices exist per kind.
+  reg  [    R-1:0] acc_row_lo;
+  reg  [    R-1:0] acc_row_hi;
+  reg  [    C-1:0] acc_col_lo;
+  reg  [    C-1:0] acc_col_hi;
+  reg  [    R-1:0] acc_row_opt0;
+  reg  [    R-1:0] acc_row_opt1;
+  reg  [    C-1:0] acc_col_opt0;
+  reg  [    C-1:0] acc_col_opt1;
+  reg              acc_row_two;
+  reg              acc_col_two;
+  reg              acc_seen;
+  wire [CNT_W-1:0] acc_row_lines = bira_must_rows + sel_rows_used;
+  wire [CNT_W-1:0] acc_col_lines = bira_must_cols + sel_cols_used;
+
+  function accept;
+    input [R-1:0] rows;
+    input [C-1:0] cols;
+    input [R-1:0] xok_row;
+    input [C-1:0] xok_col;
+    input [R-1:0] in_row;
+    input [C-1:0] in_col;
+    input [R*C-1:0] forbid;
+    integer ak, aj;
+    begin
+      accept = ((rows & ~xok_row) == {R{1'b0}}) & ((cols & ~xok_col) == {C{1'b0}});
+      for (ak = 0; ak < R; ak = ak + 1) begin
+        for (aj = 0; aj < C; aj = aj + 1) begin
+          if (forbid[ak*C+aj] && in_row[ak] && in_col[aj]) accept = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  always @(*) begin
+    acc_row_lo = {R{1'b0}};
+    acc_row_hi = {R{1'b0}};
+    acc_col_lo = {C{1'b0}};
+    acc_col_hi = {C{1'b0}};
+    acc_seen   = 1'b0;
+    for (rs = 0; rs < R; rs = rs + 1) begin
+      acc_row_lo[rs] = bira_avail_row[rs] & ~acc_seen;
+      acc_seen       = acc_seen | bira_avail_row[rs];
+    end
+    acc_seen = 1'b0;
+    for (rs = R - 1; rs >= 0; rs = rs - 1) begin
+      acc_row_hi[rs] = bira_avail_row[rs] & ~acc_seen;
+      acc_seen       = acc_seen | bira_avail_row[rs];
+    end
+    acc_seen = 1'b0;
+    for (cs = 0; cs < C; cs = cs + 1) begin
+      acc_col_lo[cs] = bira_avail_col[cs] & ~acc_seen;
+      acc_seen       = acc_seen | bira_avail_col[cs];
+    end
+    acc_seen = 1'b0;
+    for (cs = C - 1; cs >= 0; cs = cs - 1) begin
+      acc_col_hi[cs] = bira_avail_col[cs] & ~acc_seen;
+      acc_seen       = acc_seen | bira_avail_col[cs];
+    end
+    acc_row_two  = (acc_row_lines != 0) & (acc_row_lines != bira_avail_rows);
+    acc_col_two  = (acc_col_lines != 0) & (acc_col_lines != bira_avail_cols);
+    acc_row_opt0 = (acc_row_lines == 0) ? {R{1'b0}} : acc_row_two ? acc_row_lo : bira_avail_row;
+    acc_row_opt1 = acc_row_hi;
+    acc_col_opt0 = (acc_col_lines == 0) ? {C{1'b0}} : acc_col_two ? acc_col_lo : bira_avail_col;
+    acc_col_opt1 = acc_col_hi;
+  end
+
+  wire [R-1:0] acc_in_row = seg_used[R-1:0] & ~bira_sup_row_q;
+  wire [C-1:0] acc_in_col = seg_used[R+:C] & ~bira_sup_col_q;
+  wire acc_00 = accept(
+      acc_row_opt0,
+      acc_col_opt0,
+      bira_xok_row_q,
+      bira_xok_col_q,
+      acc_in_row | acc_row_opt0,
+      acc_in_col | acc_col_opt0,
+      rec_forbid
+  );
+  wire acc_01 = acc_col_two & accept(
+      acc_row_opt0,
+      acc_col_opt1,
+      bira_xok_row_q,
+      bira_xok_col_q,
+      acc_in_row | acc_row_opt0,
+      acc_in_col | acc_col_opt1,
+      rec_forbid
+  );
+  wire acc_10 = acc_row_two & accept(
+      acc_row_opt1,
+      acc_col_opt0,
+      bira_xok_row_q,
+      bira_xok_col_q,
+      acc_in_row | acc_row_opt1,
+      acc_in_col | acc_col_opt0,
+      rec_forbid
+  );
+  wire acc_11 = acc_row_two & acc_col_two & accept(
+      acc_row_opt1,
+      acc_col_opt1,
+      bira_xok_row_q,
+      bira_xok_col_q,
+      acc_in_row | acc_row_opt1,
+      acc_in_col | acc_col_opt1,
+      rec_forbid
+  );
+  wire acc_found = sel_cover & (acc_00 | acc_01 | acc_10 | acc_11);
+  wire [R-1:0] acc_rows = (acc_00 | acc_01) ? acc_row_opt0 : acc_row_opt1;
+  wire [C-1:0] acc_cols = (acc_00 | (~acc_01 & acc_10)) ? acc_col_opt0 : acc_col_opt1;
+
+  // Read the winning lines, lower spares on lower lines
+  reg [R*ENT_W-1:0] wr_must_ent;
+  reg [R*ENT_W-1:0] wr_line_ent;
+  reg [R*RW-1:0] wr_line_row;
+  reg [C*IO_IDX_W-1:0] wr_line_io;
+  reg [R*RW-1:0] bira_wr_row;
+  reg [C*IO_IDX_W-1:0] bira_wr_io;
+  integer q, m;
+
+  always @(*) begin
+    wr_must_ent = {(R * ENT_W) {1'b0}};
+    q           = 0;
+    for (e = 0; e < NRE; e = e + 1) begin
+      if (cam_ent_must[e]) begin
+        for (i = 0; i < R; i = i + 1) begin
+          if (q == i) wr_must_ent[i*ENT_W+:ENT_W] = ent_of(e);
+        end
+        q = q + 1;
+      end
+    end
+    wr_line_ent = sel_rowsel;
+    wr_line_io  = {(C * IO_IDX_W) {1'b0}};
+    for (m = 0; m <= R; m = m + 1) begin
+      if (bira_must_rows == cnt_of(m)) begin
+        for (i = 0; i < R; i = i + 1) begin
+          if (i < m) wr_line_ent[i*ENT_W+:ENT_W] = wr_must_ent[i*ENT_W+:ENT_W];
+          else wr_line_ent[i*ENT_W+:ENT_W] = sel_rowsel[(i>=m?i-m : 0)*ENT_W+:ENT_W];
+        end
+      end
+    end
+    for (m = 0; m <= C; m = m + 1) begin
+      if (bira_must_cols == cnt_of(m)) begin
+        for (i = 0; i < C; i = i + 1) begin
+          if (i < m) begin
+            wr_line_io[i*IO_IDX_W+:IO_IDX_W] = cam_col_io[i*IO_IDX_W+:IO_IDX_W];
+          end else begin
+            for (q = 0; q < NPOS; q = q + 1) begin
+              if (sel_colsel[(i>=m?i-m : 0)*POS_W+:POS_W] == pos_of(q)) begin
+                wr_line_io[i*IO_IDX_W+:IO_IDX_W] = cam_slot_io[q*IO_IDX_W+:IO_IDX_W];
+              end
+            end
+          end
+        end
+      end
+    end
+    wr_line_row = {(R * RW) {1'b0}};
+    for (i = 0; i < R; i = i + 1) begin
+      for (e = 0; e < NRE; e = e + 1) begin
+        if (wr_line_ent[i*ENT_W+:ENT_W] == ent_of(e)) wr_line_row[i*RW+:RW] = cam_ent_row[e*RW+:RW];
+      end
+    end
+  end
+
+  generate
+    if (R > 1) begin : g_row_two
+      wire wr_row_swap = wr_line_row[RW+:RW] < wr_line_row[0+:RW];
+      always @(*) begin
+        bira_wr_row = {R{wr_line_row[0+:RW]}};
+        if (&bira_new_q[R-1:0]) begin
+          bira_wr_row[0+:RW]  = wr_row_swap ? wr_line_row[RW+:RW] : wr_line_row[0+:RW];
+          bira_wr_row[RW+:RW] = wr_row_swap ? wr_line_row[0+:RW] : wr_line_row[RW+:RW];
+        end
+      end
+    end else begin : g_row_one
+      always @(*) bira_wr_row = wr_line_row;
+    end
+
+    if (C > 1) begin : g_col_two
+      wire wr_col_swap = wr_line_io[IO_IDX_W+:IO_IDX_W] < wr_line_io[0+:IO_IDX_W];
+      always @(*) begin
+        bira_wr_io = {C{wr_line_io[0+:IO_IDX_W]}};
+        if (&bira_new_q[R+:C]) begin
+          bira_wr_io[0+:IO_IDX_W] = wr_col_swap ? wr_line_io[IO_IDX_W+:IO_IDX_W] :
+              wr_line_io[0+:IO_IDX_W];
+          bira_wr_io[IO_IDX_W+:IO_IDX_W] = wr_col_swap ? wr_line_io[0+:IO_IDX_W] :
+              wr_line_io[IO_IDX_W+:IO_IDX_W];
+        end
+      end
+    end else begin : g_col_one
+      always @(*) bira_wr_io = wr_line_io;
+    end
+  endgenerate
+
+  // Sequence the analysis
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bira_state_q      <= ST_IDLE;
+      bira_cnt_q        <= {POS_W{1'b0}};
+      bira_scan_live_q  <= 1'b0;
+      bira_probe_live_q <= 1'b0;
+      bira_ord_q        <= {ORD_W{1'b0}};
+      bira_rows_left_q  <= {CNT_W{1'b0}};
+      bira_cols_left_q  <= {CNT_W{1'b0}};
+      bira_done_q       <= 1'b0;
+      bira_ok_q         <= 1'b0;
+      bira_new_q        <= {NS{1'b0}};
+      bira_super_q      <= {NS{1'b0}};
+    end else if (bira_clear) begin
+      bira_state_q      <= ST_IDLE;
+      bira_cnt_q        <= {POS_W{1'b0}};
+      bira_scan_live_q  <= 1'b0;
+      bira_probe_live_q <= 1'b0;
+      bira_ord_q        <= {ORD_W{1'b0}};
+      bira_done_q       <= 1'b0;
+      bira_ok_q         <= 1'b0;
+      bira_new_q        <= {NS{1'b0}};
+      bira_super_q      <= {NS{1'b0}};
+    end else begin
+      bira_scan_live_q  <= bira_in_scan;
+      bira_probe_live_q <= bira_in_probe;
+      bira_done_q       <= 1'b0;
+      case (bira_state_q)
+        ST_IDLE: begin
+          if (bira_start) begin
+            bira_rows_left_q <= bira_avail_rows - bira_must_rows;
+            bira_cols_left_q <= bira_avail_cols - bira_must_cols;
+            bira_cnt_q       <= {POS_W{1'b0}};
+            bira_ord_q       <= {ORD_W{1'b0}};
+            if (bira_must_fit) begin
+              bira_state_q <= ST_SCAN;
+            end else begin
+              bira_state_q <= ST_HOLD;
+              bira_done_q  <= 1'b1;
+            end
+          end
+        end
+        ST_SCAN: begin
+          bira_cnt_q <= bira_cnt_q + 1'b1;
+          if (bira_cnt_q == SCAN_LAST) begin
+            bira_cnt_q   <= {POS_W{1'b0}};
+            bira_state_q <= ST_PROBE;
+          end
+        end
+        ST_PROBE: begin
+          bira_cnt_q <= bira_cnt_q + 1'b1;
+          if (bira_cnt_q == PROBE_LAST) bira_state_q <= ST_DRAIN;
+        end
+        ST_DRAIN: begin
+          bira_state_q <= ST_ACCEPT;
+        end
+        ST_ACCEPT: begin
+          bira_cnt_q <= {POS_W{1'b0}};
+          if (acc_found) begin
+            bira_new_q   <= {acc_cols, acc_rows};
+            bira_super_q <= {acc_in_col ^ seg_used[R+:C], acc_in_row ^ seg_used[R-1:0]};
+            bira_state_q <= ST_WRITE;
+          end else if (bira_ord_q == ORD_LAST) begin
+            bira_state_q <= ST_HOLD;
+            bira_done_q  <= 1'b1;
+          end else begin
+            bira_ord_q   <= bira_ord_q + 1'b1;
+            bira_state_q <= ST_PROBE;
+          end
+        end
+        ST_WRITE: begin
+          bira_ok_q    <= 1'b1;
+          bira_done_q  <= 1'b1;
+          bira_state_q <= ST_HOLD;
+        end
+        default: begin
+          bira_state_q <= ST_HOLD;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bira_in_scan | bira_in_probe) bira_step_q <= bira_cnt_q;
+  end
+
+  assign bira_hold  = ~bira_in_idle;
+  assign bira_busy  = ~bira_in_idle & (bira_state_q != ST_HOLD);
+  assign bira_done  = bira_done_q;
+  assign bira_ok    = bira_ok_q;
+  assign bira_wr    = bira_new_q & {NS{bira_in_write}};
+  assign bira_new   = bira_new_q & {NS{bira_ok_q}};
+  assign bira_super = bira_super_q & {NS{bira_ok_q}};
+
+endmodule
