@@ -25,6 +25,12 @@ rtl/bist/wm_march_engine.v
 rtl/bist/wm_lag.v
 rtl/bist/wm_diag.v
 rtl/bist/wm_ctrl.v
+// repair
+rtl/repair/wm_fail_cam.v
+rtl/repair/wm_spare_rec.v
+rtl/repair/wm_bira_order.v
+rtl/repair/wm_bira.v
+rtl/repair/wm_repair_an.v
 // collar
 rtl/collar/wm_spine.v
 rtl/collar/wm_secded_enc.v
