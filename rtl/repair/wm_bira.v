@@ -55,6 +55,9 @@ module wm_bira (
   localparam integer NPROBE = R * C + ((R > C) ? R : C);
   localparam [POS_W-1:0] SCAN_LAST = NPOS[POS_W-1:0] - 1'b1;
   localparam [POS_W-1:0] PROBE_LAST = NPROBE[POS_W-1:0] - 1'b1;
+  localparam integer WRITE_END = NPOS + C - 1;
+  localparam [POS_W-1:0] WRITE_LAST = WRITE_END[POS_W-1:0];
+  localparam [POS_W-1:0] POS_NPOS = NPOS[POS_W-1:0];
   localparam [ORD_W-1:0] ORD_LAST = NORD[ORD_W-1:0] - 1'b1;
 
   localparam integer ST_W = 3;
@@ -216,7 +219,7 @@ module wm_bira (
   always @(*) begin
     bira_cmp_row = {RW{1'b0}};
     bira_cmp_io  = {IO_IDX_W{1'b0}};
-    if (bira_in_scan) begin
+    if (bira_in_scan | bira_in_write) begin
       for (e = 0; e < NRE; e = e + 1) begin
         for (c = 0; c < C; c = c + 1) begin
           if (bira_cnt_q == pos_of(e * C + c)) begin
@@ -224,6 +227,9 @@ module wm_bira (
             bira_cmp_io  = cam_slot_io[(e*C+c)*IO_IDX_W+:IO_IDX_W];
           end
         end
+      end
+      for (cs = 0; cs < C; cs = cs + 1) begin
+        if (bira_cnt_q == pos_of(NPOS + cs)) bira_cmp_io = cam_col_io[cs*IO_IDX_W+:IO_IDX_W];
       end
     end else begin
       for (i = 0; i < C * R; i = i + 1) begin
@@ -255,13 +261,11 @@ module wm_bira (
   end
 
   // Run every order in parallel
-  wire [        NORD-1:0] ord_cover;
-  wire [  NORD*CNT_W-1:0] ord_rows_used;
-  wire [  NORD*CNT_W-1:0] ord_cols_used;
-  wire [NORD*R*ENT_W-1:0] ord_rowsel;
-  wire [NORD*C*POS_W-1:0] ord_colsel;
-  wire [        NORD-1:0] ord_row_hit;
-  wire [        NORD-1:0] ord_io_hit;
+  wire [      NORD-1:0] ord_cover;
+  wire [NORD*CNT_W-1:0] ord_rows_used;
+  wire [NORD*CNT_W-1:0] ord_cols_used;
+  wire [      NORD-1:0] ord_row_hit;
+  wire [      NORD-1:0] ord_io_hit;
   genvar go;
 
   generate
@@ -283,8 +287,6 @@ module wm_bira (
           .ord_cover    (ord_cover[go]),
           .ord_rows_used(ord_rows_used[go*CNT_W+:CNT_W]),
           .ord_cols_used(ord_cols_used[go*CNT_W+:CNT_W]),
-          .ord_rowsel   (ord_rowsel[go*R*ENT_W+:R*ENT_W]),
-          .ord_colsel   (ord_colsel[go*C*POS_W+:C*POS_W]),
           .ord_row_hit  (ord_row_hit[go]),
           .ord_io_hit   (ord_io_hit[go])
       );
@@ -292,21 +294,17 @@ module wm_bira (
   endgenerate
 
   // Select the order under test
-  reg                   sel_cover;
-  reg     [  CNT_W-1:0] sel_rows_used;
-  reg     [  CNT_W-1:0] sel_cols_used;
-  reg     [R*ENT_W-1:0] sel_rowsel;
-  reg     [C*POS_W-1:0] sel_colsel;
-  reg                   sel_row_hit;
-  reg                   sel_io_hit;
-  integer               o;
+  reg                 sel_cover;
+  reg     [CNT_W-1:0] sel_rows_used;
+  reg     [CNT_W-1:0] sel_cols_used;
+  reg                 sel_row_hit;
+  reg                 sel_io_hit;
+  integer             o;
 
   always @(*) begin
     sel_cover     = 1'b0;
     sel_rows_used = {CNT_W{1'b0}};
     sel_cols_used = {CNT_W{1'b0}};
-    sel_rowsel    = {(R * ENT_W) {1'b0}};
-    sel_colsel    = {(C * POS_W) {1'b0}};
     sel_row_hit   = 1'b0;
     sel_io_hit    = 1'b0;
     for (o = 0; o < NORD; o = o + 1) begin
@@ -314,8 +312,6 @@ module wm_bira (
         sel_cover     = ord_cover[o];
         sel_rows_used = ord_rows_used[o*CNT_W+:CNT_W];
         sel_cols_used = ord_cols_used[o*CNT_W+:CNT_W];
-        sel_rowsel    = ord_rowsel[o*R*ENT_W+:R*ENT_W];
-        sel_colsel    = ord_colsel[o*C*POS_W+:C*POS_W];
         sel_row_hit   = ord_row_hit[o];
         sel_io_hit    = ord_io_hit[o];
       end
@@ -469,88 +465,112 @@ module wm_bira (
   wire [R-1:0] acc_rows = (acc_00 | acc_01) ? acc_row_opt0 : acc_row_opt1;
   wire [C-1:0] acc_cols = (acc_00 | (~acc_01 & acc_10)) ? acc_col_opt0 : acc_col_opt1;
 
-  // Read the winning lines, lower spares on lower lines
-  reg [R*ENT_W-1:0] wr_must_ent;
-  reg [R*ENT_W-1:0] wr_line_ent;
-  reg [R*RW-1:0] wr_line_row;
-  reg [C*IO_IDX_W-1:0] wr_line_io;
+  // Write the winning lines in a second scan, lower spares on lower lines
+  // Each position is fed twice, so its value is still on the compare bus when its matches
+  // come back. A column line shows at every slot of its I/O and is taken once.
+  reg wr_phase_q;
+  reg wr_seen;
+  reg [CNT_W-1:0] wr_rows_done_q;
+  reg [CNT_W-1:0] wr_cols_done_q;
+  reg wr_row_slot;
+  reg wr_ent_valid;
+  reg wr_slot_valid;
+  reg [R-1:0] wr_row_first;
+  reg [C-1:0] wr_col_first;
   reg [R*RW-1:0] bira_wr_row;
   reg [C*IO_IDX_W-1:0] bira_wr_io;
-  integer q, m;
+  reg [NS-1:0] bira_wr;
+
+  wire wr_live = bira_in_write & wr_phase_q;
+  wire [CNT_W-1:0] wr_rows_new = ones_of({{(NRE - R) {1'b0}}, bira_new_q[R-1:0]});
+  wire [CNT_W-1:0] wr_cols_new = ones_of({{(NRE - C) {1'b0}}, bira_new_q[R+:C]});
+  wire wr_on_col_entry = bira_cnt_q >= POS_NPOS;
 
   always @(*) begin
-    wr_must_ent = {(R * ENT_W) {1'b0}};
-    q           = 0;
+    wr_row_slot   = 1'b0;
+    wr_ent_valid  = 1'b0;
+    wr_slot_valid = 1'b0;
     for (e = 0; e < NRE; e = e + 1) begin
-      if (cam_ent_must[e]) begin
-        for (i = 0; i < R; i = i + 1) begin
-          if (q == i) wr_must_ent[i*ENT_W+:ENT_W] = ent_of(e);
-        end
-        q = q + 1;
-      end
-    end
-    wr_line_ent = sel_rowsel;
-    wr_line_io  = {(C * IO_IDX_W) {1'b0}};
-    for (m = 0; m <= R; m = m + 1) begin
-      if (bira_must_rows == cnt_of(m)) begin
-        for (i = 0; i < R; i = i + 1) begin
-          if (i < m) wr_line_ent[i*ENT_W+:ENT_W] = wr_must_ent[i*ENT_W+:ENT_W];
-          else wr_line_ent[i*ENT_W+:ENT_W] = sel_rowsel[(i>=m?i-m : 0)*ENT_W+:ENT_W];
+      for (c = 0; c < C; c = c + 1) begin
+        if (bira_cnt_q == pos_of(e * C + c)) begin
+          wr_row_slot   = c == 0;
+          wr_ent_valid  = cam_ent_must[e] | (|cam_slot_valid[e*C+:C]);
+          wr_slot_valid = cam_slot_valid[e*C+c];
         end
       end
     end
-    for (m = 0; m <= C; m = m + 1) begin
-      if (bira_must_cols == cnt_of(m)) begin
-        for (i = 0; i < C; i = i + 1) begin
-          if (i < m) begin
-            wr_line_io[i*IO_IDX_W+:IO_IDX_W] = cam_col_io[i*IO_IDX_W+:IO_IDX_W];
-          end else begin
-            for (q = 0; q < NPOS; q = q + 1) begin
-              if (sel_colsel[(i>=m?i-m : 0)*POS_W+:POS_W] == pos_of(q)) begin
-                wr_line_io[i*IO_IDX_W+:IO_IDX_W] = cam_slot_io[q*IO_IDX_W+:IO_IDX_W];
-              end
-            end
-          end
-        end
-      end
+    for (cs = 0; cs < C; cs = cs + 1) begin
+      if (bira_cnt_q == pos_of(NPOS + cs)) wr_slot_valid = cam_col_valid[cs];
     end
-    wr_line_row = {(R * RW) {1'b0}};
-    for (i = 0; i < R; i = i + 1) begin
-      for (e = 0; e < NRE; e = e + 1) begin
-        if (wr_line_ent[i*ENT_W+:ENT_W] == ent_of(e)) wr_line_row[i*RW+:RW] = cam_ent_row[e*RW+:RW];
-      end
+    wr_seen = 1'b0;
+    for (rs = 0; rs < R; rs = rs + 1) begin
+      wr_row_first[rs] = bira_new_q[rs] & ~wr_seen;
+      wr_seen          = wr_seen | bira_new_q[rs];
+    end
+    wr_seen = 1'b0;
+    for (cs = 0; cs < C; cs = cs + 1) begin
+      wr_col_first[cs] = bira_new_q[R+cs] & ~wr_seen;
+      wr_seen          = wr_seen | bira_new_q[R+cs];
     end
   end
 
+  wire wr_row_line = wr_live & ~wr_on_col_entry & wr_row_slot & wr_ent_valid &
+      (sel_row_hit | (|(cam_row_eq & cam_ent_must))) & (wr_rows_done_q != wr_rows_new);
+  wire wr_col_line = wr_live & wr_slot_valid & (wr_on_col_entry | sel_io_hit) &
+      (wr_cols_done_q != wr_cols_new);
+  wire wr_row_second = wr_rows_done_q != {CNT_W{1'b0}};
+  wire wr_col_second = wr_cols_done_q != {CNT_W{1'b0}};
+  wire wr_row_below = bira_cmp_row < seg_row_addr[0+:RW];
+  wire wr_col_below = bira_cmp_io < seg_col_addr[0+:IO_IDX_W];
+  wire wr_col_repeat = wr_col_second & (bira_cmp_io == seg_col_addr[0+:IO_IDX_W]);
+
+  // Place the first line on the lowest new spare, and a lower second line below it
+  wire wr_row_take = wr_row_line;
+  wire wr_col_take = wr_col_line & ~wr_col_repeat;
+  genvar gs;
+
+  always @(*) begin
+    bira_wr = {NS{1'b0}};
+    if (wr_row_take)
+      bira_wr[R-1:0] = wr_row_second ? ~wr_row_first | {R{wr_row_below}} : wr_row_first;
+    if (wr_col_take)
+      bira_wr[R+:C] = wr_col_second ? ~wr_col_first | {C{wr_col_below}} : wr_col_first;
+  end
+
   generate
-    if (R > 1) begin : g_row_two
-      wire wr_row_swap = wr_line_row[RW+:RW] < wr_line_row[0+:RW];
-      always @(*) begin
-        bira_wr_row = {R{wr_line_row[0+:RW]}};
-        if (&bira_new_q[R-1:0]) begin
-          bira_wr_row[0+:RW]  = wr_row_swap ? wr_line_row[RW+:RW] : wr_line_row[0+:RW];
-          bira_wr_row[RW+:RW] = wr_row_swap ? wr_line_row[0+:RW] : wr_line_row[RW+:RW];
+    for (gs = 0; gs < R; gs = gs + 1) begin : g_wr_row
+      if (gs == 0) begin : g_low
+        always @(*) bira_wr_row[0+:RW] = bira_cmp_row;
+      end else begin : g_high
+        always @(*) begin
+          bira_wr_row[gs*RW+:RW] = (wr_row_second & wr_row_below) ? seg_row_addr[0+:RW] : bira_cmp_row;
         end
       end
-    end else begin : g_row_one
-      always @(*) bira_wr_row = wr_line_row;
     end
 
-    if (C > 1) begin : g_col_two
-      wire wr_col_swap = wr_line_io[IO_IDX_W+:IO_IDX_W] < wr_line_io[0+:IO_IDX_W];
-      always @(*) begin
-        bira_wr_io = {C{wr_line_io[0+:IO_IDX_W]}};
-        if (&bira_new_q[R+:C]) begin
-          bira_wr_io[0+:IO_IDX_W] = wr_col_swap ? wr_line_io[IO_IDX_W+:IO_IDX_W] :
-              wr_line_io[0+:IO_IDX_W];
-          bira_wr_io[IO_IDX_W+:IO_IDX_W] = wr_col_swap ? wr_line_io[0+:IO_IDX_W] :
-              wr_line_io[IO_IDX_W+:IO_IDX_W];
+    for (gs = 0; gs < C; gs = gs + 1) begin : g_wr_col
+      if (gs == 0) begin : g_low
+        always @(*) bira_wr_io[0+:IO_IDX_W] = bira_cmp_io;
+      end else begin : g_high
+        always @(*) begin
+          bira_wr_io[gs*IO_IDX_W+:IO_IDX_W] = (wr_col_second & wr_col_below) ?
+              seg_col_addr[0+:IO_IDX_W] : bira_cmp_io;
         end
       end
-    end else begin : g_col_one
-      always @(*) bira_wr_io = wr_line_io;
     end
   endgenerate
+
+  always @(posedge clk) begin
+    if (bira_in_accept) begin
+      wr_phase_q     <= 1'b0;
+      wr_rows_done_q <= {CNT_W{1'b0}};
+      wr_cols_done_q <= {CNT_W{1'b0}};
+    end else if (bira_in_write) begin
+      wr_phase_q <= ~wr_phase_q;
+      if (wr_row_take) wr_rows_done_q <= wr_rows_done_q + 1'b1;
+      if (wr_col_take) wr_cols_done_q <= wr_cols_done_q + 1'b1;
+    end
+  end
 
   // Sequence the analysis
   always @(posedge clk or negedge rst_n) begin
@@ -624,9 +644,14 @@ module wm_bira (
           end
         end
         ST_WRITE: begin
-          bira_ok_q    <= 1'b1;
-          bira_done_q  <= 1'b1;
-          bira_state_q <= ST_HOLD;
+          if (wr_phase_q) begin
+            bira_cnt_q <= bira_cnt_q + 1'b1;
+            if (bira_cnt_q == WRITE_LAST) begin
+              bira_ok_q    <= 1'b1;
+              bira_done_q  <= 1'b1;
+              bira_state_q <= ST_HOLD;
+            end
+          end
         end
         default: begin
           bira_state_q <= ST_HOLD;
@@ -643,7 +668,6 @@ module wm_bira (
   assign bira_busy  = ~bira_in_idle & (bira_state_q != ST_HOLD);
   assign bira_done  = bira_done_q;
   assign bira_ok    = bira_ok_q;
-  assign bira_wr    = bira_new_q & {NS{bira_in_write}};
   assign bira_new   = bira_new_q & {NS{bira_ok_q}};
   assign bira_super = bira_super_q & {NS{bira_ok_q}};
 

@@ -14,8 +14,6 @@ module wm_bira_order (
     ord_cover,
     ord_rows_used,
     ord_cols_used,
-    ord_rowsel,
-    ord_colsel,
     ord_row_hit,
     ord_io_hit
 );
@@ -73,18 +71,18 @@ module wm_bira_order (
   output ord_cover;
   output [CNT_W-1:0] ord_rows_used;
   output [CNT_W-1:0] ord_cols_used;
-  output [R*ENT_W-1:0] ord_rowsel;
-  output [C*POS_W-1:0] ord_colsel;
   output ord_row_hit;
   output ord_io_hit;
 
   // Test the cell against the chosen lines
-  reg             ord_fail_q;
-  reg [CNT_W-1:0] ord_rows_used;
-  reg [CNT_W-1:0] ord_cols_used;
-  reg             ord_row_hit;
-  reg             ord_io_hit;
-  reg             ord_next_col;
+  wire [R*ENT_W-1:0] ord_rowsel;
+  wire [C*POS_W-1:0] ord_colsel;
+  reg                ord_fail_q;
+  reg  [  CNT_W-1:0] ord_rows_used;
+  reg  [  CNT_W-1:0] ord_cols_used;
+  reg                ord_row_hit;
+  reg                ord_io_hit;
+  reg                ord_next_col;
   integer i, e;
 
   always @(*) begin
