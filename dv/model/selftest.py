@@ -6,9 +6,14 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import itertools
+
+import gen_repair
 import march
+import repair
 import secded
 from memory import Fault, Memory, Repair, run_stream
+from repair import COLUMN, ROW, FaultMap, Records, Spare
 from shapes import S32, S72, SHAPES, T128
 
 SEED = 4242
@@ -181,10 +186,229 @@ def test_semantics():
     check(memory.spare_columns.get((0, ("spare", 0), 1)) == 1, "spare column of a spare row")
 
 
+def test_segments():
+    section("repair segments and test mappings")
+    for shape, width, lsbs in ((S72, 44, [0, 12, 24, 34]), (T128, 31, [0, 11, 21])):
+        check(repair.segment_width(shape) == width, "%s segment width" % shape.name)
+        check([lsb for _, lsb, _ in repair.fields(shape)] == lsbs, "%s field positions" % shape.name)
+        for value in (0, (1 << width) - 1, 0x123456789A & ((1 << width) - 1)):
+            check(repair.encode(shape, repair.decode(shape, value)) == value,
+                  "%s segment %x round trip" % (shape.name, value))
+    check(repair.encode(S72, repair.test_map(repair.blank(S72))) == 0x0340500D005,
+          "S72 blank segment maps rows 0 and 1 and I/Os 0 and 1")
+    segment = repair.blank(S72).with_spare((ROW, 1), Spare(1, 1, 0, 0))
+    segment = segment.with_spare((COLUMN, 0), Spare(1, 0, 0, 1))
+    segment = segment.with_spare((ROW, 0), Spare(0, 0, 0, 300))
+    mapped = repair.test_map(segment)
+    check(mapped.rows == (Spare(1, 0, 1, 1), Spare(1, 1, 0, 0))
+          and mapped.columns == (Spare(1, 0, 0, 1), Spare(1, 0, 1, 0)),
+          "unused spares take the lowest lines that used spares leave")
+    check(repair.unused_keys(mapped) == [], "every spare in service during the spare pass")
+
+
+def test_records():
+    section("spare pass attribution")
+    # Spare rows on rows 0 and 1, spare columns on I/Os 0 and 1, spare column 1 used
+    segment = repair.blank(S72).with_spare((COLUMN, 1), Spare(1, 1, 0, 50))
+    cells = [(0, 7), (0, 7), (1, 9), (1, 12), (1, 30), (0, 50), (5, 0), (6, 0), (7, 0),
+             (99, 50), (99, 40), (200, 1)]
+    records = repair.attribute(S72, segment, cells)
+    check(records.crossing.get((ROW, 0)) == {7}, "crossing I/O of spare row 0")
+    check((ROW, 1) in records.bad, "a third crossing I/O makes spare row 1 bad")
+    check(records.forbidden == {(0, 1)}, "spare row 0 meets used spare column 1")
+    check((COLUMN, 0) in records.bad, "a third crossing row makes spare column 0 bad")
+    check((COLUMN, 1) not in records.crossing, "a used spare records no crossing")
+    check(records.bad_mask() == 0b0110, "bad mask")
+    records = repair.attribute(T128, repair.blank(T128), [(5, 0), (6, 0), (0, 3)])
+    check((COLUMN, 0) in records.bad and records.crossing.get((ROW, 0)) == {3},
+          "T128 spare column bad at its second crossing row")
+
+
+def test_cam():
+    section("fail CAM")
+    cam, at = repair.cam_run(S72, [(77, 5), (77, 40), (77, 5), (77, 66)])
+    check(at < 0 and cam.must_rows == {77} and cam.entries[77] == set(),
+          "cells of one row in separate reads make it must-repair")
+    cells = [(row, 9) for row in range(512)] * 2
+    cam, at = repair.cam_run(S72, cells)
+    check(at < 0 and cam.must_columns == {9} and not cam.entries,
+          "a dead column back to back becomes one must-repair column")
+    cam, at = repair.cam_run(S72, [(row, io) for row, io in zip(range(10, 17), range(7))])
+    check(at == 6, "seven scattered cells overflow the five row entries at the seventh")
+    cam, at = repair.cam_run(T128, [(3, 1), (4, 2), (5, 3), (6, 4)])
+    check(at == 3, "T128 has three row entries")
+    cam, at = repair.cam_run(S72, [(row, io) for io in (1, 2, 3) for row in (4, 5, 6)])
+    check(at == 8, "a third must-repair column overflows")
+    cam, at = repair.cam_run(S72, [(row, io) for row in (4, 5, 6) for io in (1, 2, 3)])
+    check(at == 8 and not cam.must_columns, "a third must-repair row overflows")
+    check(repair.cam_run(S72, [])[0].empty(), "a CAM without cells is empty")
+
+    # Repairable maps fit in any arrival order
+    rng = random.Random(SEED)
+    maps = 0
+    for shape in (S72, T128):
+        for _ in range(150):
+            builder = gen_repair.random_builder(shape, rng)
+            cells = builder.faults.stream(shape, builder.segment)
+            if not cells:
+                continue
+            records = repair.attribute(shape, builder.segment, [])
+            if repair.search(shape, builder.segment, records, cells) is None:
+                continue
+            maps += 1
+            for _ in range(4):
+                rng.shuffle(cells)
+                check(repair.cam_run(shape, cells)[1] < 0,
+                      "%s repairable map %s overflows in a shuffled order"
+                      % (shape.name, builder.tags))
+    check(maps > 200, "enough shuffled maps")
+
+
+def brute_force(segment, records, cells, rows, ios):
+    """Every spare at every line or idle, checked rule by rule."""
+    available = [key for key in segment.keys()
+                 if not segment.spare(key).valid and key not in records.bad]
+    choices = [[None] + list(rows if key[0] == ROW else ios) for key in available]
+    for lines in itertools.product(*choices):
+        new = {key: line for key, line in zip(available, lines) if line is not None}
+        new_rows = [line for key, line in new.items() if key[0] == ROW]
+        new_ios = [line for key, line in new.items() if key[0] == COLUMN]
+        if len(set(new_rows)) < len(new_rows) or len(set(new_ios)) < len(new_ios):
+            continue
+        if any(row not in new_rows and io not in new_ios for row, io in cells):
+            continue
+        service = dict(new)
+        for key in segment.keys():
+            spare = segment.spare(key)
+            if spare.valid and spare.address not in (new_rows if key[0] == ROW else new_ios):
+                service[key] = spare.address
+        served_rows = {line for key, line in service.items() if key[0] == ROW}
+        served_ios = {line for key, line in service.items() if key[0] == COLUMN}
+        if any(not records.crossing.get(key, set()) <= (served_ios if key[0] == ROW
+                                                        else served_rows) for key in new):
+            continue
+        if any((ROW, k) in service and (COLUMN, j) in service for k, j in records.forbidden):
+            continue
+        return True
+    return False
+
+
+def test_search():
+    section("exhaustive repair search")
+    rng = random.Random(SEED + 1)
+    rows, ios = range(6), range(5)
+    agree = {True: 0, False: 0}
+    for _ in range(400):
+        segment = repair.blank(S72)
+        for key in segment.keys():
+            if rng.random() < 0.25:
+                segment = segment.with_spare(key, Spare(1, rng.randrange(2), 0,
+                                                        rng.choice(rows if key[0] == ROW else ios)))
+        records = Records()
+        for key in repair.unused_keys(segment):
+            roll = rng.random()
+            if roll < 0.1:
+                records.bad.add(key)
+            elif roll < 0.5:
+                lines = ios if key[0] == ROW else rows
+                records.crossing[key] = set(rng.sample(lines, rng.randint(1, 2)))
+        records.forbidden = {(k, j) for k in range(2) for j in range(2) if rng.random() < 0.15}
+        cells = {(rng.choice(rows), rng.choice(ios)) for _ in range(rng.randint(1, 6))}
+        expected = brute_force(segment, records, cells, rows, ios)
+        found = repair.search(S72, segment, records, cells)
+        agree[expected] += 1
+        check((found is not None) == expected, "search finds %s, brute force %s"
+              % (found, expected))
+        if found is not None:
+            result = repair.apply_repair(segment, found)
+            check(not repair.check_result(
+                S72, segment, records, cells, 1, result, repair.mask_of(k for k, _ in found.new),
+                records.bad_mask(), repair.mask_of(found.superseded)),
+                "search result passes the result check")
+    check(agree[True] > 50 and agree[False] > 50, "both verdicts drawn: %s" % agree)
+
+
+def hand_map(faults, shape=S72, segment=None):
+    segment = segment or repair.blank(shape)
+    spare_cells = faults.stream(shape, repair.test_map(segment))
+    records = repair.attribute(shape, segment, spare_cells)
+    cells = faults.stream(shape, segment)
+    return segment, records, cells
+
+
+def test_hand_maps():
+    section("design review maps")
+    segment, records, cells = hand_map(gen_repair.crossing_case())
+    check(records.crossing == {(ROW, 0): {7}, (ROW, 1): {9}} and not records.bad
+          and not records.forbidden, "crossing case records")
+    found = repair.search(S72, segment, records, cells)
+    check(found is not None and dict(found.new) == {(ROW, 1): 300, (COLUMN, 0): 9, (COLUMN, 1): 12},
+          "crossing case repaired only with spare row 1 on row 300: %s" % (found,))
+    only_row0 = Records({(ROW, 0): {7}}, {(ROW, 1)}, set())
+    check(repair.search(S72, segment, only_row0, cells) is None,
+          "crossing case without spare row 1 is unrepairable")
+
+    faults = FaultMap()
+    for select, io in enumerate((5, 40, 66)):
+        faults.main[(77, io, select)] = 0
+    segment, records, cells = hand_map(faults)
+    check(len(cells) == 6 and {row for row, _ in cells} == {77}, "three words fail twice each")
+    found = repair.search(S72, segment, records, cells)
+    check(found is not None and [key[0] for key, _ in found.new] == [ROW],
+          "three cells in three words of one row take one spare row")
+
+    faults = FaultMap()
+    faults.sense_amps[23] = 0
+    faults.word_lines[400] = 1
+    for shape in (S72, T128):
+        segment, records, cells = hand_map(faults, shape)
+        found = repair.search(shape, segment, records, cells)
+        check(found is not None and sorted(key[0] for key, _ in found.new) == [ROW, COLUMN],
+              "%s dead sense amplifier and word line take a row and a column" % shape.name)
+        check(records.crossing.get((ROW, 0)) == {23}, "%s spare row crosses the dead sense "
+              "amplifier" % shape.name)
+
+    # A failing used spare row is superseded on its own row
+    faults = FaultMap()
+    faults.word_lines[90] = 0
+    faults.spare_row_cells[(0, 33, 1)] = 1
+    segment = repair.blank(S72).with_spare((ROW, 0), Spare(1, 1, 0, 90))
+    segment, records, cells = hand_map(faults, S72, segment)
+    check(set(cells) == {(90, 33)}, "the used spare row fails at its own row")
+    records.bad |= {(COLUMN, 0), (COLUMN, 1)}
+    found = repair.search(S72, segment, records, cells)
+    result = repair.apply_repair(segment, found) if found else None
+    check(found is not None and result.rows[0] == Spare(0, 0, 0, 90)
+          and result.rows[1] == Spare(1, 0, 1, 90), "new spare row supersedes the used one")
+
+
+def test_fail_stream():
+    section("fail streams")
+    faults = FaultMap()
+    faults.main[(10, 3, 0)] = 0
+    faults.main[(20, 3, 2)] = 1
+    faults.main[(5, 70, 1)] = 0
+    cells = faults.stream(S72, repair.blank(S72))
+    check(cells == [(20, 3), (10, 3), (20, 3), (10, 3), (20, 3), (5, 70), (5, 70)],
+          "stuck-at cells under March C-, I/O-major in read order: %s" % cells)
+    faults = FaultMap()
+    faults.sense_amps[8] = 0
+    cells = faults.stream(T128, repair.blank(T128))
+    check(len(cells) == 2 * 512 and cells[:4] == [(0, 8), (1, 8), (3, 8), (2, 8)],
+          "T128 dead column in twisted row order")
+    check(repair.expand(repair.compress(cells)) == cells and len(repair.compress(cells)) == 4,
+          "a twisted sweep compresses to one record per element and select")
+    segment = repair.test_map(repair.blank(S72))
+    faults = FaultMap()
+    faults.main[(0, 40, 0)] = 0
+    check(faults.stream(S72, segment) == [], "a main cell under a test-mapped row is hidden")
+
+
 def main():
     rng = random.Random(SEED)
     for test in (test_secded, test_shapes, test_streams, test_fault_free, test_detection,
-                 test_semantics):
+                 test_semantics, test_segments, test_records, test_cam, test_search,
+                 test_hand_maps, test_fail_stream):
         test(rng) if test is test_secded else test()
     if failures:
         print("FAIL: %d model self-checks failed" % len(failures))
