@@ -23,7 +23,7 @@ export OBJCACHE := ccache
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 endif
 
-.PHONY: all lint format format-check elab test detect mutants clean FORCE
+.PHONY: all lint format format-check elab test detect bira mutants clean FORCE
 .PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
@@ -62,6 +62,14 @@ build/unit_%/Vtb: FORCE
 # Detection target of the reference model
 detect:
 	$(PYTHON) dv/model/detect.py
+
+# Repair analysis figure on the model's maps
+BIRA_SEED ?= 7
+
+bira: build/unit_bira/Vtb
+	build/unit_bira/Vtb +verilator+rand+reset+2 +verilator+seed+$(BIRA_SEED) +seed=$(BIRA_SEED) \
+		+out=build/unit_bira
+	$(PYTHON) dv/model/check_bira.py build/unit_bira
 
 # Tests and mutants
 test:
