@@ -71,22 +71,22 @@ module wm_bira (
 
   // Index casts
   // verilator lint_off UNUSEDSIGNAL
-  function [POS_W-1:0] pos_of;
+  function automatic [POS_W-1:0] pos_of;
     input integer value;
     pos_of = value[POS_W-1:0];
   endfunction
 
-  function [ENT_W-1:0] ent_of;
+  function automatic [ENT_W-1:0] ent_of;
     input integer value;
     ent_of = value[ENT_W-1:0];
   endfunction
 
-  function [ORD_W-1:0] ord_of;
+  function automatic [ORD_W-1:0] ord_of;
     input integer value;
     ord_of = value[ORD_W-1:0];
   endfunction
 
-  function [CNT_W-1:0] cnt_of;
+  function automatic [CNT_W-1:0] cnt_of;
     input integer value;
     cnt_of = value[CNT_W-1:0];
   endfunction
@@ -127,7 +127,7 @@ module wm_bira (
   output [C*IO_IDX_W-1:0] bira_wr_io;
 
   // Number of orders of R rows and C columns
-  function integer wm_orders;
+  function automatic integer wm_orders;
     input integer rows;
     input integer cols;
     integer v;
@@ -144,7 +144,7 @@ module wm_bira (
   endfunction
 
   // Steps of order q, rows before columns, bit i set for a column at step i
-  function [3:0] wm_order_seq;
+  function automatic [3:0] wm_order_seq;
     input integer index;
     integer v;
     integer b;
@@ -166,7 +166,7 @@ module wm_bira (
     end
   endfunction
 
-  function [CNT_W-1:0] ones_of;
+  function automatic [CNT_W-1:0] ones_of;
     input [NRE-1:0] vec;
     integer b;
     begin
@@ -214,9 +214,17 @@ module wm_bira (
   reg [IO_IDX_W-1:0] bira_cmp_io;
   reg [ENT_W-1:0] bira_step_ent;
   reg bira_step_valid;
-  integer i, e, c, rs, cs;
 
-  always @(*) begin
+  always @(*) begin : bira_feed
+    integer e, c, cs, i, rs;
+
+    // Assign every loop index on every path, because an index that keeps its value
+    // on one branch elaborates as a latch.
+    e            = 0;
+    c            = 0;
+    cs           = 0;
+    i            = 0;
+    rs           = 0;
     bira_cmp_row = {RW{1'b0}};
     bira_cmp_io  = {IO_IDX_W{1'b0}};
     if (bira_in_scan | bira_in_write) begin
@@ -247,7 +255,9 @@ module wm_bira (
     end
   end
 
-  always @(*) begin
+  always @(*) begin : bira_step
+    integer e, c;
+
     bira_step_ent   = {ENT_W{1'b0}};
     bira_step_valid = 1'b0;
     for (e = 0; e < NRE; e = e + 1) begin
@@ -294,14 +304,15 @@ module wm_bira (
   endgenerate
 
   // Select the order under test
-  reg                 sel_cover;
-  reg     [CNT_W-1:0] sel_rows_used;
-  reg     [CNT_W-1:0] sel_cols_used;
-  reg                 sel_row_hit;
-  reg                 sel_io_hit;
-  integer             o;
+  reg             sel_cover;
+  reg [CNT_W-1:0] sel_rows_used;
+  reg [CNT_W-1:0] sel_cols_used;
+  reg             sel_row_hit;
+  reg             sel_io_hit;
 
-  always @(*) begin
+  always @(*) begin : bira_select
+    integer o;
+
     sel_cover     = 1'b0;
     sel_rows_used = {CNT_W{1'b0}};
     sel_cols_used = {CNT_W{1'b0}};
@@ -323,7 +334,9 @@ module wm_bira (
   wire bira_io_member = sel_io_hit | (|(cam_col_eq & cam_col_valid));
   wire bira_probe_init = (bira_in_scan & (bira_cnt_q == SCAN_LAST)) | bira_in_accept;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : bira_probe
+    integer i, cs, rs;
+
     if (bira_probe_init) begin
       bira_xok_row_q <= {R{1'b1}};
       bira_xok_col_q <= {C{1'b1}};
@@ -371,7 +384,7 @@ module wm_bira (
   wire [CNT_W-1:0] acc_row_lines = bira_must_rows + sel_rows_used;
   wire [CNT_W-1:0] acc_col_lines = bira_must_cols + sel_cols_used;
 
-  function accept;
+  function automatic accept;
     input [R-1:0] rows;
     input [C-1:0] cols;
     input [R-1:0] xok_row;
@@ -390,7 +403,9 @@ module wm_bira (
     end
   endfunction
 
-  always @(*) begin
+  always @(*) begin : acc_spares
+    integer rs, cs;
+
     acc_row_lo = {R{1'b0}};
     acc_row_hi = {R{1'b0}};
     acc_col_lo = {C{1'b0}};
@@ -486,7 +501,9 @@ module wm_bira (
   wire [CNT_W-1:0] wr_cols_new = ones_of({{(NRE - C) {1'b0}}, bira_new_q[R+:C]});
   wire wr_on_col_entry = bira_cnt_q >= POS_NPOS;
 
-  always @(*) begin
+  always @(*) begin : wr_view
+    integer e, c, cs, rs;
+
     wr_row_slot   = 1'b0;
     wr_ent_valid  = 1'b0;
     wr_slot_valid = 1'b0;

@@ -37,22 +37,22 @@ module wm_bira_order (
 
   // Index casts
   // verilator lint_off UNUSEDSIGNAL
-  function [ENT_W-1:0] ent_of;
+  function automatic [ENT_W-1:0] ent_of;
     input integer value;
     ent_of = value[ENT_W-1:0];
   endfunction
 
-  function [POS_W-1:0] pos_of;
+  function automatic [POS_W-1:0] pos_of;
     input integer value;
     pos_of = value[POS_W-1:0];
   endfunction
 
-  function [CNT_W-1:0] used_of;
+  function automatic [CNT_W-1:0] used_of;
     input integer value;
     used_of = value[CNT_W-1:0];
   endfunction
 
-  function [CNT_W:0] cnt_of;
+  function automatic [CNT_W:0] cnt_of;
     input integer value;
     cnt_of = value[CNT_W:0];
   endfunction
@@ -83,9 +83,10 @@ module wm_bira_order (
   reg                ord_row_hit;
   reg                ord_io_hit;
   reg                ord_next_col;
-  integer i, e;
 
-  always @(*) begin
+  always @(*) begin : ord_hits
+    integer i, e;
+
     ord_row_hit   = 1'b0;
     ord_io_hit    = 1'b0;
     ord_rows_used = {CNT_W{1'b0}};

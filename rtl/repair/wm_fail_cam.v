@@ -53,7 +53,7 @@ module wm_fail_cam (
   output [NPOS-1:0] cam_slot_eq_q;
   output [C-1:0] cam_col_eq_q;
 
-  function at_least;
+  function automatic at_least;
     input [NRE-1:0] vec;
     input integer count;
     integer i;
@@ -90,9 +90,10 @@ module wm_fail_cam (
   reg            cam_free_any;
   reg            cam_col_free_any;
   reg            cam_lower_full;
-  integer e, c, col;
 
-  always @(*) begin
+  always @(*) begin : cam_views
+    integer e;
+
     cam_slot_hit = cam_slot_valid_q & cam_slot_eq_q;
     for (e = 0; e < NRE; e = e + 1) begin
       cam_ent_valid[e] = cam_must_q[e] | (|cam_slot_valid_q[e*C+:C]);
@@ -103,7 +104,9 @@ module wm_fail_cam (
   end
 
   // Pick the lowest free entry, slot and column entry
-  always @(*) begin
+  always @(*) begin : cam_pick
+    integer e, col, c;
+
     cam_free_any     = 1'b0;
     cam_col_free_any = 1'b0;
     for (e = 0; e < NRE; e = e + 1) begin
@@ -141,7 +144,9 @@ module wm_fail_cam (
   wire cam_write = ~cam_overflow_now;
 
   // Form the writes
-  always @(*) begin
+  always @(*) begin : cam_writes
+    integer e, c;
+
     for (e = 0; e < NRE; e = e + 1) begin
       cam_set_must[e] = cam_write & cam_row_promote & cam_row_hit[e];
       for (c = 0; c < C; c = c + 1) begin
@@ -229,7 +234,9 @@ module wm_fail_cam (
   wire cam_same_row = cmp_row == s2_row;
   wire cam_same_io = cmp_io == s2_io;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : cam_compare
+    integer e, col;
+
     for (e = 0; e < NRE; e = e + 1) begin
       cam_row_eq_q[e] <= cam_wr_slot[e*C] ? cam_same_row : cam_ent_row[e*RW+:RW] == cmp_row;
     end

@@ -61,8 +61,8 @@ module wm_repair_an (
   output [MAX_SPARES-1:0] an_bad_mask;
   output [MAX_SPARES-1:0] an_super_mask;
 
-  // Split the segment into flags and addresses
-  reg  [   FLAGS_W-1:0] seg_flags_d;
+  // Hold the segment, the analysis writing the new spares' lines over the addresses
+  wire [   FLAGS_W-1:0] seg_flags_d;
   wire [   FLAGS_W-1:0] seg_flags_q;
   wire [        NS-1:0] seg_used;
   wire [      R*RW-1:0] seg_row_addr;
@@ -70,16 +70,45 @@ module wm_repair_an (
   wire [        NS-1:0] bira_wr;
   wire [      R*RW-1:0] bira_wr_row;
   wire [C*IO_IDX_W-1:0] bira_wr_io;
-  integer rs, cs, step;
+  genvar gk, gj;
 
-  always @(*) begin
-    for (rs = 0; rs < R; rs = rs + 1) begin
-      seg_flags_d[rs*SPF_FLAGS_W+:SPF_FLAGS_W] = an_seg[wm_seg_row_lsb(SHAPE, rs)+:SPF_FLAGS_W];
+  generate
+    for (gk = 0; gk < R; gk = gk + 1) begin : g_row
+      localparam integer LSB = wm_seg_row_lsb(SHAPE, gk);
+
+      assign seg_flags_d[gk*SPF_FLAGS_W+:SPF_FLAGS_W] = an_seg[LSB+:SPF_FLAGS_W];
+      assign seg_used[gk]                             = seg_flags_q[gk*SPF_FLAGS_W+SPF_VALID];
+
+      wm_gated_reg #(
+          .WIDTH    (RW),
+          .HAS_RESET(0)
+      ) u_addr (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (an_clear | bira_wr[gk]),
+          .d    (an_clear ? an_seg[LSB+SPF_ADDR_LSB+:RW] : bira_wr_row[gk*RW+:RW]),
+          .q    (seg_row_addr[gk*RW+:RW])
+      );
     end
-    for (cs = 0; cs < C; cs = cs + 1) begin
-      seg_flags_d[(R+cs)*SPF_FLAGS_W+:SPF_FLAGS_W] = an_seg[wm_seg_col_lsb(SHAPE, cs)+:SPF_FLAGS_W];
+
+    for (gj = 0; gj < C; gj = gj + 1) begin : g_col
+      localparam integer LSB = wm_seg_col_lsb(SHAPE, gj);
+
+      assign seg_flags_d[(R+gj)*SPF_FLAGS_W+:SPF_FLAGS_W] = an_seg[LSB+:SPF_FLAGS_W];
+      assign seg_used[R+gj] = seg_flags_q[(R+gj)*SPF_FLAGS_W+SPF_VALID];
+
+      wm_gated_reg #(
+          .WIDTH    (IO_IDX_W),
+          .HAS_RESET(0)
+      ) u_addr (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (an_clear | bira_wr[R+gj]),
+          .d    (an_clear ? an_seg[LSB+SPF_ADDR_LSB+:IO_IDX_W] : bira_wr_io[gj*IO_IDX_W+:IO_IDX_W]),
+          .q    (seg_col_addr[gj*IO_IDX_W+:IO_IDX_W])
+      );
     end
-  end
+  endgenerate
 
   wm_gated_reg #(
       .WIDTH    (FLAGS_W),
@@ -92,54 +121,22 @@ module wm_repair_an (
       .q    (seg_flags_q)
   );
 
-  // Hold the addresses, the analysis writing the new spares' lines over them
-  genvar gk, gj;
-
-  generate
-    for (gk = 0; gk < R; gk = gk + 1) begin : g_row
-      wm_gated_reg #(
-          .WIDTH    (RW),
-          .HAS_RESET(0)
-      ) u_addr (
-          .clk(clk),
-          .rst_n(rst_n),
-          .en(an_clear | bira_wr[gk]),
-          .d(an_clear ? an_seg[wm_seg_row_lsb(
-              SHAPE, gk
-          )+SPF_ADDR_LSB+:RW] : bira_wr_row[gk*RW+:RW]),
-          .q(seg_row_addr[gk*RW+:RW])
-      );
-
-      assign seg_used[gk] = seg_flags_q[gk*SPF_FLAGS_W+SPF_VALID];
-    end
-
-    for (gj = 0; gj < C; gj = gj + 1) begin : g_col
-      wm_gated_reg #(
-          .WIDTH    (IO_IDX_W),
-          .HAS_RESET(0)
-      ) u_addr (
-          .clk(clk),
-          .rst_n(rst_n),
-          .en(an_clear | bira_wr[R+gj]),
-          .d(an_clear ? an_seg[wm_seg_col_lsb(
-              SHAPE, gj
-          )+SPF_ADDR_LSB+:IO_IDX_W] : bira_wr_io[gj*IO_IDX_W+:IO_IDX_W]),
-          .q(seg_col_addr[gj*IO_IDX_W+:IO_IDX_W])
-      );
-
-      assign seg_used[R+gj] = seg_flags_q[(R+gj)*SPF_FLAGS_W+SPF_VALID];
-    end
-  endgenerate
-
   // Test-map the unused spares on the lowest lines no used spare serves
-  reg     [        RW-1:0] tmap_next_row;
-  reg     [  IO_IDX_W-1:0] tmap_next_io;
-  reg     [      R*RW-1:0] tmap_row;
-  reg     [C*IO_IDX_W-1:0] tmap_io;
-  reg                      tmap_served;
-  integer                  other;
+  reg [        RW-1:0] tmap_next_row;
+  reg [  IO_IDX_W-1:0] tmap_next_io;
+  reg [      R*RW-1:0] tmap_row;
+  reg [C*IO_IDX_W-1:0] tmap_io;
+  reg                  tmap_served;
 
-  always @(*) begin
+  always @(*) begin : tmap_lines
+    integer rs, step, other, cs;
+
+    // Assign every loop index on every path, because an index that keeps its value
+    // on one branch elaborates as a latch.
+    rs            = 0;
+    step          = 0;
+    other         = 0;
+    cs            = 0;
     tmap_served   = 1'b0;
     tmap_next_row = {RW{1'b0}};
     tmap_row      = seg_row_addr;
@@ -304,35 +301,45 @@ module wm_repair_an (
   );
 
   // Build the test-mapped and repaired segments
-  reg [  SEG_MAX_W-1:0] tmap_seg;
-  reg [  SEG_MAX_W-1:0] new_seg;
-  reg [SPF_FLAGS_W-1:0] flags;
+  wire [SEG_MAX_W-1:0] tmap_seg;
+  wire [SEG_MAX_W-1:0] new_seg;
 
-  always @(*) begin
-    tmap_seg = {SEG_MAX_W{1'b0}};
-    new_seg  = {SEG_MAX_W{1'b0}};
-    for (rs = 0; rs < R; rs = rs + 1) begin
-      flags = seg_flags_q[rs*SPF_FLAGS_W+:SPF_FLAGS_W];
-      tmap_seg[wm_seg_row_lsb(SHAPE, rs)+:SPF_FLAGS_W+RW] = seg_used[rs] ?
-          {seg_row_addr[rs*RW+:RW], flags} : {tmap_row[rs*RW+:RW], FLAGS_TENTATIVE};
-      if (bira_new[rs]) flags = FLAGS_TENTATIVE;
-      else if (bira_super[rs]) flags = flags & FLAGS_TEST;
-      new_seg[wm_seg_row_lsb(SHAPE, rs)+:SPF_FLAGS_W+RW] = {seg_row_addr[rs*RW+:RW], flags};
+  generate
+    for (gk = 0; gk < R; gk = gk + 1) begin : g_row_out
+      localparam integer LSB = wm_seg_row_lsb(SHAPE, gk);
+      wire [SPF_FLAGS_W-1:0] flags = seg_flags_q[gk*SPF_FLAGS_W+:SPF_FLAGS_W];
+
+      assign tmap_seg[LSB+:SPF_FLAGS_W+RW] = seg_used[gk] ? {seg_row_addr[gk*RW+:RW], flags} :
+          {tmap_row[gk*RW+:RW], FLAGS_TENTATIVE};
+      assign new_seg[LSB+:SPF_FLAGS_W+RW] = {
+        seg_row_addr[gk*RW+:RW],
+        bira_new[gk] ? FLAGS_TENTATIVE : bira_super[gk] ? flags & FLAGS_TEST : flags
+      };
     end
-    for (cs = 0; cs < C; cs = cs + 1) begin
-      flags = seg_flags_q[(R+cs)*SPF_FLAGS_W+:SPF_FLAGS_W];
-      tmap_seg[wm_seg_col_lsb(SHAPE, cs)+:SPF_FLAGS_W+IO_IDX_W] = seg_used[R+cs] ?
-          {seg_col_addr[cs*IO_IDX_W+:IO_IDX_W], flags} : {tmap_io[cs*IO_IDX_W+:IO_IDX_W],
-                                                          FLAGS_TENTATIVE};
-      if (bira_new[R+cs]) flags = FLAGS_TENTATIVE;
-      else if (bira_super[R+cs]) flags = flags & FLAGS_TEST;
-      new_seg[wm_seg_col_lsb(SHAPE, cs)+:SPF_FLAGS_W+IO_IDX_W] = {
-          seg_col_addr[cs*IO_IDX_W+:IO_IDX_W], flags};
+
+    for (gj = 0; gj < C; gj = gj + 1) begin : g_col_out
+      localparam integer LSB = wm_seg_col_lsb(SHAPE, gj);
+      wire [SPF_FLAGS_W-1:0] flags = seg_flags_q[(R+gj)*SPF_FLAGS_W+:SPF_FLAGS_W];
+
+      assign tmap_seg[LSB+:SPF_FLAGS_W+IO_IDX_W] = seg_used[R+gj] ?
+          {seg_col_addr[gj*IO_IDX_W+:IO_IDX_W], flags} :
+          {tmap_io[gj*IO_IDX_W+:IO_IDX_W], FLAGS_TENTATIVE};
+      assign new_seg[LSB+:SPF_FLAGS_W+IO_IDX_W] = {
+        seg_col_addr[gj*IO_IDX_W+:IO_IDX_W],
+        bira_new[R+gj] ? FLAGS_TENTATIVE : bira_super[R+gj] ? flags & FLAGS_TEST : flags
+      };
     end
-  end
+
+    if (SEG_W < SEG_MAX_W) begin : g_seg_pad
+      wire unused_seg = &{1'b0, an_seg[SEG_MAX_W-1:SEG_W]};
+
+      assign tmap_seg[SEG_MAX_W-1:SEG_W] = {(SEG_MAX_W - SEG_W) {1'b0}};
+      assign new_seg[SEG_MAX_W-1:SEG_W]  = {(SEG_MAX_W - SEG_W) {1'b0}};
+    end
+  endgenerate
 
   // Place spare bits at their fixed mask positions
-  function [MAX_SPARES-1:0] spare_mask;
+  function automatic [MAX_SPARES-1:0] spare_mask;
     input [NS-1:0] bits;
     begin
       spare_mask                    = {MAX_SPARES{1'b0}};
@@ -342,9 +349,6 @@ module wm_repair_an (
   endfunction
 
   generate
-    if (SEG_W < SEG_MAX_W) begin : g_seg_pad
-      wire unused_seg = &{1'b0, an_seg[SEG_MAX_W-1:SEG_W]};
-    end
     if (RW < MAX_ROW_W) begin : g_row_pad
       wire unused_row = &{1'b0, an_cell_row[MAX_ROW_W-1:RW]};
     end

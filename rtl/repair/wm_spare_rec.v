@@ -51,9 +51,10 @@ module wm_spare_rec (
   reg [R-1:0] rec_row_eq_q;
   reg [C-1:0] rec_io_eq_q;
   reg         rec_s2_valid_q;
-  integer rs, cs, s;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : rec_compare
+    integer rs, cs;
+
     for (rs = 0; rs < R; rs = rs + 1) rec_row_eq_q[rs] <= cmp_row == rec_line_row[rs*RW+:RW];
     for (cs = 0; cs < C; cs = cs + 1)
     rec_io_eq_q[cs] <= cmp_io == rec_line_io[cs*IO_IDX_W+:IO_IDX_W];
@@ -64,7 +65,9 @@ module wm_spare_rec (
   reg [C-1:0] rec_col_win;
   reg         rec_seen;
 
-  always @(*) begin
+  always @(*) begin : rec_winner
+    integer rs, cs;
+
     rec_seen = 1'b0;
     for (rs = 0; rs < R; rs = rs + 1) begin
       rec_row_win[rs] = rec_row_eq_q[rs] & ~rec_seen;
@@ -95,7 +98,9 @@ module wm_spare_rec (
   reg rec_known;
   reg rec_placed;
 
-  always @(*) begin
+  always @(*) begin : rec_update
+    integer rs, s, cs;
+
     for (rs = 0; rs < R; rs = rs + 1) begin
       rec_known  = 1'b0;
       rec_placed = 1'b0;
