@@ -91,43 +91,35 @@ module wm_spare_rec (
   reg [C*R-1:0] rec_xcol_valid_q;
   reg [R+C-1:0] rec_bad_q;
   reg [R*C-1:0] rec_forbid_q;
-  reg [R*C-1:0] rec_xrow_wr;
-  reg [C*R-1:0] rec_xcol_wr;
+  reg [R-1:0] rec_xrow_push;
+  reg [C-1:0] rec_xcol_push;
   reg [R+C-1:0] rec_set_bad;
   reg [R*C-1:0] rec_set_forbid;
+  wire [R*C-1:0] rec_xrow_valid_d;
+  wire [C*R-1:0] rec_xcol_valid_d;
   reg rec_known;
-  reg rec_placed;
 
+  // Push a new crossing line in at slot zero, the slots filling in order
   always @(*) begin : rec_update
     integer rs, s, cs;
 
     for (rs = 0; rs < R; rs = rs + 1) begin
-      rec_known  = 1'b0;
-      rec_placed = 1'b0;
+      rec_known = 1'b0;
       for (s = 0; s < C; s = s + 1) begin
         rec_known = rec_known | (rec_xrow_valid_q[rs*C+s] &
             (rec_xrow_io[(rs*C+s)*IO_IDX_W+:IO_IDX_W] == s2_io));
       end
-      for (s = 0; s < C; s = s + 1) begin
-        rec_xrow_wr[rs*C+s] = rec_xrow & rec_row_win[rs] & ~rec_known & ~rec_placed &
-            ~rec_xrow_valid_q[rs*C+s];
-        rec_placed = rec_placed | ~rec_xrow_valid_q[rs*C+s];
-      end
-      rec_set_bad[rs] = rec_xrow & rec_row_win[rs] & ~rec_known & ~rec_placed;
+      rec_xrow_push[rs] = rec_xrow & rec_row_win[rs] & ~rec_known & ~rec_xrow_valid_q[rs*C+C-1];
+      rec_set_bad[rs]   = rec_xrow & rec_row_win[rs] & ~rec_known & rec_xrow_valid_q[rs*C+C-1];
     end
     for (cs = 0; cs < C; cs = cs + 1) begin
-      rec_known  = 1'b0;
-      rec_placed = 1'b0;
+      rec_known = 1'b0;
       for (s = 0; s < R; s = s + 1) begin
         rec_known = rec_known | (rec_xcol_valid_q[cs*R+s] &
             (rec_xcol_row[(cs*R+s)*RW+:RW] == s2_row));
       end
-      for (s = 0; s < R; s = s + 1) begin
-        rec_xcol_wr[cs*R+s] = rec_xcol & rec_col_win[cs] & ~rec_known & ~rec_placed &
-            ~rec_xcol_valid_q[cs*R+s];
-        rec_placed = rec_placed | ~rec_xcol_valid_q[cs*R+s];
-      end
-      rec_set_bad[R+cs] = rec_xcol & rec_col_win[cs] & ~rec_known & ~rec_placed;
+      rec_xcol_push[cs] = rec_xcol & rec_col_win[cs] & ~rec_known & ~rec_xcol_valid_q[cs*R+R-1];
+      rec_set_bad[R+cs] = rec_xcol & rec_col_win[cs] & ~rec_known & rec_xcol_valid_q[cs*R+R-1];
     end
     for (rs = 0; rs < R; rs = rs + 1) begin
       for (cs = 0; cs < C; cs = cs + 1) begin
@@ -150,42 +142,62 @@ module wm_spare_rec (
       rec_forbid_q     <= {(R * C) {1'b0}};
       rec_s2_valid_q   <= 1'b0;
     end else begin
-      rec_xrow_valid_q <= rec_xrow_valid_q | rec_xrow_wr;
-      rec_xcol_valid_q <= rec_xcol_valid_q | rec_xcol_wr;
+      rec_xrow_valid_q <= rec_xrow_valid_d;
+      rec_xcol_valid_q <= rec_xcol_valid_d;
       rec_bad_q        <= rec_bad_q | rec_set_bad;
       rec_forbid_q     <= rec_forbid_q | rec_set_forbid;
       rec_s2_valid_q   <= rec_cell_valid;
     end
   end
 
-  // Store the crossing lines
+  // Store the crossing lines of each spare as one shifting group
   genvar gs;
 
   generate
-    for (gs = 0; gs < R * C; gs = gs + 1) begin : g_xrow
+    for (gs = 0; gs < R; gs = gs + 1) begin : g_xrow
+      wire [C*IO_IDX_W-1:0] xrow_q;
+      wire [(C+1)*IO_IDX_W-1:0] xrow_shift = {xrow_q, s2_io};
+      wire [C:0] valid_shift = {rec_xrow_valid_q[gs*C+:C], 1'b1};
+      wire unused_shift = &{1'b0, xrow_shift[(C+1)*IO_IDX_W-1:C*IO_IDX_W], valid_shift[C]};
+
+      assign rec_xrow_valid_d[gs*C+:C] = rec_xrow_push[gs] ? valid_shift[C-1:0] :
+          rec_xrow_valid_q[gs*C+:C];
+
       wm_gated_reg #(
-          .WIDTH    (IO_IDX_W),
+          .WIDTH    (C * IO_IDX_W),
           .HAS_RESET(0)
       ) u_io (
           .clk  (clk),
           .rst_n(rst_n),
-          .en   (rec_xrow_wr[gs]),
-          .d    (s2_io),
-          .q    (rec_xrow_io[gs*IO_IDX_W+:IO_IDX_W])
+          .en   (rec_xrow_push[gs]),
+          .d    (xrow_shift[C*IO_IDX_W-1:0]),
+          .q    (xrow_q)
       );
+
+      assign rec_xrow_io[gs*C*IO_IDX_W+:C*IO_IDX_W] = xrow_q;
     end
 
-    for (gs = 0; gs < C * R; gs = gs + 1) begin : g_xcol
+    for (gs = 0; gs < C; gs = gs + 1) begin : g_xcol
+      wire [    R*RW-1:0] xcol_q;
+      wire [(R+1)*RW-1:0] xcol_shift = {xcol_q, s2_row};
+      wire [         R:0] valid_shift = {rec_xcol_valid_q[gs*R+:R], 1'b1};
+      wire                unused_shift = &{1'b0, xcol_shift[(R+1)*RW-1:R*RW], valid_shift[R]};
+
+      assign rec_xcol_valid_d[gs*R+:R] = rec_xcol_push[gs] ? valid_shift[R-1:0] :
+          rec_xcol_valid_q[gs*R+:R];
+
       wm_gated_reg #(
-          .WIDTH    (RW),
+          .WIDTH    (R * RW),
           .HAS_RESET(0)
       ) u_row (
           .clk  (clk),
           .rst_n(rst_n),
-          .en   (rec_xcol_wr[gs]),
-          .d    (s2_row),
-          .q    (rec_xcol_row[gs*RW+:RW])
+          .en   (rec_xcol_push[gs]),
+          .d    (xcol_shift[R*RW-1:0]),
+          .q    (xcol_q)
       );
+
+      assign rec_xcol_row[gs*R*RW+:R*RW] = xcol_q;
     end
   endgenerate
 
