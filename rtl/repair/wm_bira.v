@@ -143,7 +143,7 @@ module wm_bira (
     end
   endfunction
 
-  // Steps of order q, rows before columns, bit i set for a column at step i
+  // Steps of an order, rows before columns, bit i set for a column at step i
   function automatic [3:0] wm_order_seq;
     input integer index;
     integer v;
