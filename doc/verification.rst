@@ -5,8 +5,8 @@ Test plan
 The block is verified at the top level against one transaction-level reference
 model. The model and the top-level tests are written from the interface
 specification alone. Where the design and the specification disagree, the
-specification decides which of the two is fixed. The March controller is the
-only unit with a testbench of its own.
+specification decides which of the two is fixed. The March controller and the
+repair analysis have unit testbenches of their own.
 
 Environment
 ===========
@@ -33,6 +33,11 @@ Environment
    * - unit testbench
      - ``dv/unit/march``
      - the controller's op stream checked against the model cycle by cycle
+   * - unit testbench
+     - ``dv/unit/bira``
+     - the fail CAM, spare records and analysis fed with the model's fail
+       streams, each result checked against the model's repair rules and its
+       exhaustive search
    * - OpenOCD
      - ``dv/openocd``
      - remote_bitbang server in the testbench, OpenOCD reading IDCODE and
@@ -64,7 +69,7 @@ Invariants
        reset of one domain
      - reset tests on every access path
    * - a repair never exceeds the spares and covers every failing cell
-     - not yet, BIRA is not built
+     - ``bira_unit``, every reported repair of the random and special maps
    * - decoded fuse contents equal the merged solution
      - not yet, the fuse controller is not built
 
@@ -126,7 +131,7 @@ Targets
      - ``make detect``, also run by ``make test``
    * - BIRA
      - 99.5% of 2,000 random repairable maps per shape
-     - not yet, BIRA is not built
+     - ``make bira``, also run by ``make test`` as ``bira_unit``
    * - area
      - at most 7,081 um2 for the Full default
      - ``make synth``

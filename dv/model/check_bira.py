@@ -79,6 +79,7 @@ def check_shape(shape, case_path, result_path):
         problems.append("bench ran %d of %d maps" % (summary[0], len(maps)))
 
     counts = {}
+    deviations = 0
     for item in maps:
         segment = repair.decode(shape, int(item.fields["seg"][0], 16))
         spare_cells = repair.expand(item.spare_runs)
@@ -117,7 +118,8 @@ def check_shape(shape, case_path, result_path):
             tally["repaired"] += 1
         elif repairable:
             tally["misses"] += 1
-            specified = repair.search(shape, segment, records, main_cells, cover_only=True)
+            specified = repair.search(shape, segment, records, main_cells, specified=True)
+            deviations += specified is not None
             print("miss %s: exhaustive repair %s, %s" % (
                 label, describe(solution),
                 "the specified analysis repairs it with %s" % describe(specified)
@@ -130,6 +132,7 @@ def check_shape(shape, case_path, result_path):
     for kind, tally in counts.items():
         print("%s %-12s maps %5d  repaired %5d  misses %3d" % (name, kind, tally["maps"],
                                                               tally["repaired"], tally["misses"]))
+    print("%s misses that the specified analysis repairs: %d" % (name, deviations))
     print("%s BIRA figure: %d of %d random repairable maps repaired, %.2f%% (target %.1f%%)"
           % (name, target["repaired"], target["maps"], figure, TARGET))
     if target["maps"] == 0:

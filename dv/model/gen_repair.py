@@ -366,8 +366,8 @@ def shape_maps(shape, log=True):
 
 def case_text(shape, maps):
     lines = [BANNER,
-             "# repair analysis maps of %s under March C- in fast-row order with a solid background, seed %d"
-             % (shape.name, SEEDS[shape.name]),
+             "# repair analysis maps of %s under March C- in fast-row order with a solid "
+             "background, seed %d" % (shape.name, SEEDS[shape.name]),
              "shape %d %d" % (shape.code, len(maps))]
     for number, item in enumerate(maps):
         lines.extend(item.lines(number))

@@ -303,27 +303,35 @@ def _subsets(candidates, limit):
             yield subset
 
 
-def search(shape, segment, records, cells, cover_only=False):
+def search(shape, segment, records, cells, specified=False):
     """A repair of the cells by new spares, or None when none exists.
 
     A cell counts as covered only by a new spare on its row or I/O, because a
     cell that failed with the used spares in place fails again unless a new
-    spare takes its row or I/O. With cover_only every new spare takes a line
-    for a cell, as the specified analysis does, so a spare that would only
-    serve a crossing line or supersede a used spare is never tried."""
+    spare takes its row or I/O. With specified set the search is limited as the
+    specified analysis is: the CAM's must-repair lines take spares first, and
+    every other new spare takes a line for a remaining cell, so a spare that
+    would only serve a crossing line or supersede a used spare is never tried."""
     used = {key: segment.spare(key).address for key in used_keys(segment)}
     available = [key for key in unused_keys(segment) if key not in records.bad]
     spare_rows = [key for key in available if key[0] == ROW]
     spare_columns = [key for key in available if key[0] == COLUMN]
     cells = sorted(set(cells))
+    must_rows, must_columns = frozenset(), frozenset()
+    if specified:
+        cam, _ = cam_run(shape, cells)
+        must_rows, must_columns = frozenset(cam.must_rows), frozenset(cam.must_columns)
+        if len(must_rows) > len(spare_rows) or len(must_columns) > len(spare_columns):
+            return None
+        cells = [(row, io) for row, io in cells if row not in must_rows and io not in must_columns]
     covers = set()
-    _covers(cells, len(spare_rows), len(spare_columns), frozenset(), frozenset(), covers)
+    _covers(cells, len(spare_rows), len(spare_columns), must_rows, must_columns, covers)
 
     # Lines a spare can usefully take besides covering a cell
     extra = {ROW: set(), COLUMN: set()}
-    for key, line in ([] if cover_only else used.items()):
+    for key, line in ([] if specified else used.items()):
         extra[key[0]].add(line)
-    for key in [] if cover_only else available:
+    for key in [] if specified else available:
         other = COLUMN if key[0] == ROW else ROW
         extra[other] |= records.crossing.get(key, set())
 

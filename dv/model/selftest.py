@@ -190,7 +190,8 @@ def test_segments():
     section("repair segments and test mappings")
     for shape, width, lsbs in ((S72, 44, [0, 12, 24, 34]), (T128, 31, [0, 11, 21])):
         check(repair.segment_width(shape) == width, "%s segment width" % shape.name)
-        check([lsb for _, lsb, _ in repair.fields(shape)] == lsbs, "%s field positions" % shape.name)
+        check([lsb for _, lsb, _ in repair.fields(shape)] == lsbs,
+              "%s field positions" % shape.name)
         for value in (0, (1 << width) - 1, 0x123456789A & ((1 << width) - 1)):
             check(repair.encode(shape, repair.decode(shape, value)) == value,
                   "%s segment %x round trip" % (shape.name, value))

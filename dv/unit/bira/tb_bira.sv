@@ -75,26 +75,27 @@ module tb_bira_lane #(
   endfunction
 
   // One map of the case file
-  int               map_id;
-  string            map_kind;
-  string            map_tags;
-  logic [SEG_W-1:0] map_seg;
-  logic [SEG_W-1:0] exp_tmap;
-  int               exp_unused;
-  int               exp_repairable;
-  int               exp_overflow_at;
-  int               exp_empty;
-  int               exp_bad;
-  int               exp_spare_count;
-  int               exp_main_count;
-  int unsigned      exp_spare_hash;
-  int unsigned      exp_main_hash;
-  int               spare_runs       [$][6];
-  int               main_runs        [$][6];
-  int               map_errors;
+  int                      map_id;
+  string                   map_kind;
+  string                   map_tags;
+  logic        [SEG_W-1:0] map_seg;
+  logic        [SEG_W-1:0] exp_tmap;
+  int                      exp_unused;
+  int                      exp_repairable;
+  int                      exp_overflow_at;
+  int                      exp_empty;
+  int                      exp_bad;
+  int                      exp_spare_count;
+  int                      exp_main_count;
+  int unsigned             exp_spare_hash;
+  int unsigned             exp_main_hash;
+  int                      spare_runs      [$][6];
+  int                      main_runs       [$][6];
+  int                      map_errors;
 
   task automatic error(input string text);
-    if (errors < MAX_PRINT) $display("[%s] ERROR map %0d (%s %s): %s", NAME, map_id, map_kind, map_tags, text);
+    if (errors < MAX_PRINT)
+      $display("[%s] ERROR map %0d (%s %s): %s", NAME, map_id, map_kind, map_tags, text);
     errors++;
     map_errors++;
   endtask
@@ -108,14 +109,16 @@ module tb_bira_lane #(
   task automatic read_map(input int fd, output bit found);
     string line;
     string word;
-    int    run     [6];
+    int    run    [6];
     int    count;
     bit    in_map;
     spare_runs.delete();
     main_runs.delete();
     in_map = 0;
     found  = 0;
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       line = "";
       void'($fgets(line, fd));
       if (line.len() < 2 || line[0] == "#") continue;
@@ -138,15 +141,31 @@ module tb_bira_lane #(
             ) != 4)
           file_error({"bad exp record: ", line});
         "s", "m": begin
-          count = $sscanf(line.substr(2, line.len() - 1), "%d %d %d %d %d %d", run[0], run[1],
-                          run[2], run[3], run[4], run[5]);
+          count = $sscanf(
+              line.substr(
+                  2, line.len() - 1
+              ),
+              "%d %d %d %d %d %d",
+              run[0],
+              run[1],
+              run[2],
+              run[3],
+              run[4],
+              run[5]
+          );
           if (count != 6) file_error({"bad run record: ", line});
           else if (word == "s") spare_runs.push_back(run);
           else main_runs.push_back(run);
         end
         "end": begin
-          count = $sscanf(line, "end %d %d %h %h", exp_spare_count, exp_main_count,
-                          exp_spare_hash, exp_main_hash);
+          count = $sscanf(
+              line,
+              "end %d %d %h %h",
+              exp_spare_count,
+              exp_main_count,
+              exp_spare_hash,
+              exp_main_hash
+          );
           if (count != 4) file_error({"bad end record: ", line});
           if (!in_map) file_error("end record without a map");
           found = in_map;
@@ -196,9 +215,16 @@ module tb_bira_lane #(
     start = 0;
     while (start < runs) begin
       block_end = start;
-      while (block_end < runs && run_field(spare_pass, block_end, 0) == run_field(spare_pass, start, 0)
-             && run_field(spare_pass, block_end, 1) == run_field(spare_pass, start, 1))
-        block_end++;
+      while (block_end < runs && run_field(
+          spare_pass, block_end, 0
+      ) == run_field(
+          spare_pass, start, 0
+      ) && run_field(
+          spare_pass, block_end, 1
+      ) == run_field(
+          spare_pass, start, 1
+      ))
+      block_end++;
       for (
           int io = run_field(spare_pass, start, 0);
           io < run_field(spare_pass, start, 0) + run_field(spare_pass, start, 1);
@@ -208,9 +234,9 @@ module tb_bira_lane #(
           for (int n = 0; n < run_field(spare_pass, index, 3); n++) begin
             int row;
             int on;
-            on  = run_field(spare_pass, index, 5);
-            row = twist(twist(run_field(spare_pass, index, 2), on)
-                        + n * run_field(spare_pass, index, 4), on);
+            on = run_field(spare_pass, index, 5);
+            row = twist(twist(run_field(spare_pass, index, 2), on) +
+                        n * run_field(spare_pass, index, 4), on);
             if (spare_pass && rnd() % 4 == 0) repeat (1 + rnd() % 3) drive_cell(0, 0, 0);
             check_overflow(spare_pass, sent);
             drive_cell(1, row, io);
@@ -245,36 +271,40 @@ module tb_bira_lane #(
               "an_overflow high before %s cell %0d, expected low%s",
               spare_pass ? "spare" : "main",
               sent,
-              exp_overflow_at < 0 ? "" : $sformatf(" until cell %0d", exp_overflow_at)
+              exp_overflow_at < 0 ? "" : $sformatf(
+                  " until cell %0d", exp_overflow_at
+              )
               ));
     end else if (sent >= exp_overflow_at + 3 && an_overflow !== 1'b1) begin
-      error($sformatf("an_overflow low %0d cycles after cell %0d, expected high",
-                      sent - exp_overflow_at, exp_overflow_at));
+      error($sformatf(
+            "an_overflow low %0d cycles after cell %0d, expected high",
+            sent - exp_overflow_at,
+            exp_overflow_at
+            ));
     end
   endtask
 
   // Run every map of the shape's case file
   initial begin
-    bit               found;
-    string            dir;
-    string            out_dir;
-    string            path;
-    int               fd;
-    int               out;
-    int               seed_offset;
-    int               done_wait;
-    bit               started;
-    logic             ok_seen;
-    logic [SEG_W-1:0] seg_seen;
-    logic [      3:0] new_seen;
-    logic [      3:0] bad_seen;
-    logic [      3:0] super_seen;
-    int               pulses_at_clear;
+    bit                found;
+    string             dir;
+    string             out_dir;
+    string             path;
+    int                fd;
+    int                out;
+    int                seed_offset;
+    int                done_wait;
+    bit                started;
+    logic              ok_seen;
+    logic  [SEG_W-1:0] seg_seen;
+    logic  [      3:0] new_seen;
+    logic  [      3:0] bad_seen;
+    logic  [      3:0] super_seen;
+    int                pulses_at_clear;
 
     finished      = 0;
     errors        = 0;
     maps_run      = 0;
-    done_pulses   = 0;
     an_clear      = 0;
     an_seg        = '0;
     an_spare_pass = 0;
@@ -286,17 +316,21 @@ module tb_bira_lane #(
     if (!$value$plusargs("cases=%s", dir)) dir = "dv/tests/cases";
     if (!$value$plusargs("out=%s", out_dir)) out_dir = "build/unit_bira";
     path = {dir, "/bira_", NAME, ".txt"};
-    fd   = $fopen(path, "r");
+
+    // Replace the results of an earlier run before anything can fail
+    out  = $fopen({out_dir, "/results_", NAME, ".txt"}, "w");
+    if (out == 0) begin
+      file_error({"cannot write results into ", out_dir});
+      $display("TEST FAILED");
+      $finish;
+    end
+    $fdisplay(out, "# analysis results of %s from %s", NAME, path);
+    fd = $fopen(path, "r");
     if (fd == 0) begin
       file_error({"cannot open ", path});
+      $fclose(out);
       finished = 1;
     end else begin
-      out = $fopen({out_dir, "/results_", NAME, ".txt"}, "w");
-      if (out == 0) begin
-        file_error({"cannot write results into ", out_dir});
-        $finish;
-      end
-      $fdisplay(out, "# analysis results of %s from %s", NAME, path);
       wait (rst_n === 1'b1);
       repeat (3) @(negedge clk);
       $display("[%s] running the maps of %s", NAME, path);
@@ -386,8 +420,9 @@ module tb_bira_lane #(
                         || an_super_mask !== super_seen))
           error("analysis result changed before the next an_clear");
         if (done_pulses != pulses_at_clear + (started ? 1 : 0))
-          error($sformatf("%0d cycles of an_bira_done for %0d starts", done_pulses - pulses_at_clear,
-                          started));
+          error($sformatf(
+                "%0d cycles of an_bira_done for %0d starts", done_pulses - pulses_at_clear, started
+                ));
 
         $fdisplay(out, "res %0d %0d %0d %h %h %h %h %0d %0d", map_id, started, ok_seen, seg_seen,
                   new_seen, bad_seen & SPARE_MASK, super_seen, done_wait, map_errors);
@@ -399,8 +434,8 @@ module tb_bira_lane #(
       $fdisplay(out, "done %0d %0d", maps_run, errors);
       $fclose(out);
       $fclose(fd);
-      $display("[%s] %0d maps run, %0d bench errors, results in %s/results_%s.txt", NAME,
-               maps_run, errors, out_dir, NAME);
+      $display("[%s] %0d maps run, %0d bench errors, results in %s/results_%s.txt", NAME, maps_run,
+               errors, out_dir, NAME);
       finished = 1;
     end
   end
