@@ -189,47 +189,80 @@ module tb_bira_lane #(
     else if (an_bira_done) done_pulses <= done_pulses + 1;
   end
 
-  // Drive one cell or an idle cycle
+  // Pass state for the overflow check
+  bit in_spare_pass;
+  bit overflow_reported;
+  int drives;
+  int offend_drive;
+
+  // Drive one cell or an idle cycle, checking the overflow level first
   task automatic drive_cell(input bit valid, input int row, input int io);
     @(negedge clk);
+    check_overflow();
     an_cell_valid = valid;
     an_cell_row   = valid ? 9'(row) : 9'(rnd());
     an_cell_io    = valid ? 7'(io) : 7'(rnd());
+    drives++;
   endtask
 
-  // Feed a pass from its runs, checking the overflow level before each cycle
+  // The level reflects every cycle before this one, one report a map
+  task automatic check_overflow();
+    string pass_name;
+    if (overflow_reported) return;
+    if (in_spare_pass) pass_name = "spare";
+    else pass_name = "main";
+    if (in_spare_pass || offend_drive < 0 || drives <= offend_drive) begin
+      if (an_overflow !== 1'b0) begin
+        error($sformatf(
+              "an_overflow high in %s pass cycle %0d, expected low until cell %0d",
+              pass_name,
+              drives,
+              exp_overflow_at
+              ));
+        overflow_reported = 1;
+      end
+    end else if (drives >= offend_drive + 3 && an_overflow !== 1'b1) begin
+      error($sformatf(
+            "an_overflow low %0d cycles after cell %0d, expected high",
+            drives - offend_drive,
+            exp_overflow_at
+            ));
+      overflow_reported = 1;
+    end
+  endtask
+
   function automatic int run_field(input bit spare_pass, input int index, input int column);
     return spare_pass ? spare_runs[index][column] : main_runs[index][column];
   endfunction
 
-  task automatic feed(input bit spare_pass, input int expected_count,
+  function automatic bit same_block(input bit spare_pass, input int first, input int other);
+    return run_field(spare_pass, first, 0) == run_field(spare_pass, other, 0) &&
+        run_field(spare_pass, first, 1) == run_field(spare_pass, other, 1);
+  endfunction
+
+  // Feed a pass from its runs, then idle cycles
+  task automatic feed(input bit spare_pass, input bit gaps, input int expected_count,
                       input int unsigned expected_hash);
     int          runs;
     int          sent;
     int unsigned hash;
     int          start;
     int          block_end;
-    runs  = spare_pass ? spare_runs.size() : main_runs.size();
-    sent  = 0;
-    hash  = 0;
-    start = 0;
+    int          first_io;
+    int          last_io;
+    runs          = spare_pass ? spare_runs.size() : main_runs.size();
+    sent          = 0;
+    hash          = 0;
+    start         = 0;
+    in_spare_pass = spare_pass;
+    drives        = 0;
+    offend_drive  = -1;
     while (start < runs) begin
       block_end = start;
-      while (block_end < runs && run_field(
-          spare_pass, block_end, 0
-      ) == run_field(
-          spare_pass, start, 0
-      ) && run_field(
-          spare_pass, block_end, 1
-      ) == run_field(
-          spare_pass, start, 1
-      ))
-      block_end++;
-      for (
-          int io = run_field(spare_pass, start, 0);
-          io < run_field(spare_pass, start, 0) + run_field(spare_pass, start, 1);
-          io++
-      ) begin
+      while (block_end < runs && same_block(spare_pass, start, block_end)) block_end++;
+      first_io = run_field(spare_pass, start, 0);
+      last_io  = first_io + run_field(spare_pass, start, 1) - 1;
+      for (int io = first_io; io <= last_io; io++) begin
         for (int index = start; index < block_end; index++) begin
           for (int n = 0; n < run_field(spare_pass, index, 3); n++) begin
             int row;
@@ -237,8 +270,8 @@ module tb_bira_lane #(
             on = run_field(spare_pass, index, 5);
             row = twist(twist(run_field(spare_pass, index, 2), on) +
                         n * run_field(spare_pass, index, 4), on);
-            if (spare_pass && rnd() % 4 == 0) repeat (1 + rnd() % 3) drive_cell(0, 0, 0);
-            check_overflow(spare_pass, sent);
+            if (gaps && rnd() % 4 == 0) repeat (1 + rnd() % 3) drive_cell(0, 0, 0);
+            if (!spare_pass && sent == exp_overflow_at) offend_drive = drives;
             drive_cell(1, row, io);
             hash = hash * 31 + 32'(row * 128 + io + 1);
             sent++;
@@ -256,32 +289,7 @@ module tb_bira_lane #(
             expected_count,
             expected_hash
             ));
-    for (int idle = 0; idle <= IDLE; idle++) begin
-      check_overflow(spare_pass, sent + idle);
-      drive_cell(0, 0, 0);
-    end
-    check_overflow(spare_pass, sent + IDLE + 1);
-  endtask
-
-  // The overflow level before the cycle that drives cell number sent
-  task automatic check_overflow(input bit spare_pass, input int sent);
-    if (spare_pass || exp_overflow_at < 0 || sent <= exp_overflow_at) begin
-      if (an_overflow !== 1'b0)
-        error($sformatf(
-              "an_overflow high before %s cell %0d, expected low%s",
-              spare_pass ? "spare" : "main",
-              sent,
-              exp_overflow_at < 0 ? "" : $sformatf(
-                  " until cell %0d", exp_overflow_at
-              )
-              ));
-    end else if (sent >= exp_overflow_at + 3 && an_overflow !== 1'b1) begin
-      error($sformatf(
-            "an_overflow low %0d cycles after cell %0d, expected high",
-            sent - exp_overflow_at,
-            exp_overflow_at
-            ));
-    end
+    repeat (IDLE + 1) drive_cell(0, 0, 0);
   endtask
 
   // Run every map of the shape's case file
@@ -338,14 +346,18 @@ module tb_bira_lane #(
       forever begin
         read_map(fd, found);
         if (!found) break;
-        map_errors = 0;
-        started    = 0;
-        ok_seen    = 0;
-        seg_seen   = '0;
-        new_seen   = '0;
-        bad_seen   = '0;
-        super_seen = '0;
-        done_wait  = 0;
+        map_errors        = 0;
+        started           = 0;
+        in_spare_pass     = 0;
+        drives            = 0;
+        offend_drive      = -1;
+        overflow_reported = 0;
+        ok_seen           = 0;
+        seg_seen          = '0;
+        new_seen          = '0;
+        bad_seen          = '0;
+        super_seen        = '0;
+        done_wait         = 0;
 
         // New memory, with garbage above a T128 segment
         @(negedge clk);
@@ -370,7 +382,7 @@ module tb_bira_lane #(
           repeat (2 + rnd() % 12) @(negedge clk);
           an_spare_pass = 1;
           repeat (rnd() % 3) @(negedge clk);
-          feed(1, exp_spare_count, exp_spare_hash);
+          feed(1, 1, exp_spare_count, exp_spare_hash);
           if (an_empty !== 1'b1) error("an_empty low after the spare pass");
           @(negedge clk);
           an_spare_pass = 0;
@@ -379,8 +391,8 @@ module tb_bira_lane #(
         end
         repeat (rnd() % 4) drive_cell(0, 0, 0);
 
-        // Main pass, back to back
-        feed(0, exp_main_count, exp_main_hash);
+        // Main pass, back to back on three maps in four
+        feed(0, rnd() % 4 == 0, exp_main_count, exp_main_hash);
         if (exp_overflow_at < 0 && an_empty !== 1'(exp_empty))
           error($sformatf("an_empty %0d after the main pass, expected %0d", an_empty, exp_empty));
 
