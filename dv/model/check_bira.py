@@ -80,6 +80,8 @@ def check_shape(shape, case_path, result_path):
 
     counts = {}
     deviations = 0
+    paths = dict.fromkeys(("bad spare", "forbidden pair", "crossing line", "supersede",
+                           "new spare with crossing", "every spare new"), 0)
     for item in maps:
         segment = repair.decode(shape, int(item.fields["seg"][0], 16))
         spare_cells = repair.expand(item.spare_runs)
@@ -105,6 +107,16 @@ def check_shape(shape, case_path, result_path):
         if not started:
             continue
         new_segment = repair.decode(shape, new_value)
+
+        # Paths the map takes through the unit
+        paths["bad spare"] += bool(records.bad)
+        paths["forbidden pair"] += bool(records.forbidden)
+        paths["crossing line"] += bool(records.crossing)
+        if ok:
+            paths["supersede"] += bool(super_mask)
+            paths["new spare with crossing"] += any(
+                new_mask >> repair.mask_bit(key) & 1 for key in records.crossing)
+            paths["every spare new"] += new_mask == repair.mask_of(segment.keys())
 
         # Validity of what the unit reports
         for reason in repair.check_result(shape, segment, records, main_cells, ok, new_segment,
@@ -132,6 +144,7 @@ def check_shape(shape, case_path, result_path):
     for kind, tally in counts.items():
         print("%s %-12s maps %5d  repaired %5d  misses %3d" % (name, kind, tally["maps"],
                                                               tally["repaired"], tally["misses"]))
+    print("%s analysed maps with %s" % (name, ", ".join("%s %d" % item for item in paths.items())))
     print("%s misses that the specified analysis repairs: %d" % (name, deviations))
     print("%s BIRA figure: %d of %d random repairable maps repaired, %.2f%% (target %.1f%%)"
           % (name, target["repaired"], target["maps"], figure, TARGET))
