@@ -2,7 +2,6 @@
 
 module tb_bira_lane #(
     parameter int SHAPE = 0,
-    parameter int LANE  = 0,
     parameter int SEED  = 1
 ) (
     input  logic clk,
@@ -309,8 +308,10 @@ module tb_bira_lane #(
     logic  [      3:0] bad_seen;
     logic  [      3:0] super_seen;
     int                pulses_at_clear;
+    int                misses;
 
     finished      = 0;
+    misses        = 0;
     errors        = 0;
     maps_run      = 0;
     an_clear      = 0;
@@ -419,6 +420,8 @@ module tb_bira_lane #(
             new_seen   = an_new_mask;
             bad_seen   = an_bad_mask;
             super_seen = an_super_mask;
+            if ((bad_seen & SPARE_MASK) !== 4'(exp_bad))
+              error($sformatf("an_bad_mask %h, records give %h", bad_seen, exp_bad));
             @(negedge clk);
             if (an_bira_done !== 1'b0) error("an_bira_done longer than one cycle");
             if (an_bira_busy !== 1'b0) error("an_bira_busy high after an_bira_done");
@@ -439,9 +442,17 @@ module tb_bira_lane #(
         $fdisplay(out, "res %0d %0d %0d %h %h %h %h %0d %0d", map_id, started, ok_seen, seg_seen,
                   new_seen, bad_seen & SPARE_MASK, super_seen, done_wait, map_errors);
         if (((bad_seen | new_seen | super_seen) & ~SPARE_MASK) != 4'b0)
-          error($sformatf("mask bit of a spare %s lacks is set", NAME));
+          error("a mask bit is set for a spare that the shape lacks");
+        if (exp_repairable != 0 && ok_seen !== 1'b1) misses++;
         maps_run++;
-        if (maps_run % 500 == 0) $display("[%s] %0d maps, %0d errors", NAME, maps_run, errors);
+        if (maps_run % 500 == 0)
+          $display(
+              "[%s] %0d maps, %0d errors, %0d repairable maps not repaired",
+              NAME,
+              maps_run,
+              errors,
+              misses
+          );
       end
       $fdisplay(out, "done %0d %0d", maps_run, errors);
       $fclose(out);
@@ -480,7 +491,6 @@ module tb_bira;
 
   tb_bira_lane #(
       .SHAPE(0),
-      .LANE (0),
       .SEED (72)
   ) u_s72 (
       .clk     (clk),
@@ -492,7 +502,6 @@ module tb_bira;
 
   tb_bira_lane #(
       .SHAPE(1),
-      .LANE (1),
       .SEED (128)
   ) u_t128 (
       .clk     (clk),
