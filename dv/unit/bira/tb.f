@@ -6,4 +6,5 @@ rtl/repair/wm_spare_rec.v
 rtl/repair/wm_bira_order.v
 rtl/repair/wm_bira.v
 rtl/repair/wm_repair_an.v
+dv/sva/wm_repair_sva.sv
 dv/unit/bira/tb_bira.sv
