@@ -26,23 +26,61 @@ def section(title):
 
 
 def test_secded(rng):
-    section("SECDED round trips, single and double flips")
+    section("SECDED columns, round trips, single and double flips")
+    columns = secded.COLUMNS
+    check(len(set(columns)) == 64 and all(secded.weight(h) % 2 for h in columns),
+          "columns distinct and of odd weight")
+    check((columns[0], columns[1], columns[55]) == (0x07, 0x0B, 0xE0), "weight-3 columns")
+    check(list(columns[56:]) == [0x1F, 0x3E, 0x7C, 0xF8, 0xF1, 0xE3, 0xC7, 0x8F],
+          "weight-5 columns")
+    check(all(secded.weight(h) != 1 for h in columns), "no data column equals a check column")
+    for k in range(8):
+        covered = sum(1 for h in columns if (h >> k) & 1)
+        check(covered == 26, "check bit %d covers %d data bits" % (k, covered))
+
+    # Rebuild the parity-check rows over the whole codeword
+    rows = []
+    for k in range(8):
+        row = 1 << (64 + k)
+        for bit, h in enumerate(columns):
+            if (h >> k) & 1:
+                row |= 1 << bit
+        rows.append(row)
+
+    def clean(codeword):
+        return all(bin(codeword & row).count("1") % 2 == 0 for row in rows)
+
     for _ in range(2000):
         data = rng.getrandbits(64)
-        check(secded.decode(secded.encode(data)) == (data, 0, 0), "round trip %016x" % data)
-    for data in (0, (1 << 64) - 1, rng.getrandbits(64), rng.getrandbits(64)):
         codeword = secded.encode(data)
-        check(secded.parity(codeword) == 0 and secded.syndrome(codeword) == 0,
-              "codeword of %016x not clean" % data)
+        check(codeword & secded.DATA_MASK == data, "data bits in place %016x" % data)
+        check(clean(codeword), "parity rows of %016x" % data)
+        check(secded.decode(codeword) == (data, 0, 0), "round trip %016x" % data)
+    for data in (0, secded.DATA_MASK, rng.getrandbits(64), rng.getrandbits(64)):
+        codeword = secded.encode(data)
         for position in range(72):
             check(secded.decode(codeword ^ (1 << position)) == (data, 1, 0),
                   "single flip %d of %016x" % (position, data))
         for first in range(72):
             for second in range(first + 1, 72):
-                _, sec, ded = secded.decode(codeword ^ (1 << first) ^ (1 << second))
-                check((sec, ded) == (0, 1), "double flip %d %d of %016x" % (first, second, data))
-    check(secded.DATA_POSITIONS[0] == 3 and secded.DATA_POSITIONS[1] == 5
-          and secded.DATA_POSITIONS[63] == 71, "data positions")
+                received = codeword ^ (1 << first) ^ (1 << second)
+                check(secded.decode(received) == (received & secded.DATA_MASK, 0, 1),
+                      "double flip %d %d of %016x" % (first, second, data))
+
+    # Classify every syndrome once
+    counts = {"clean": 0, "data": 0, "check": 0, "ded": 0}
+    for pattern in range(256):
+        _, sec, ded = secded.decode(pattern << 64)
+        if pattern == 0:
+            counts["clean"] += 1
+        elif ded:
+            counts["ded"] += 1
+        elif secded.weight(pattern) == 1:
+            counts["check"] += 1
+        else:
+            counts["data"] += 1
+    check(counts == {"clean": 1, "data": 64, "check": 8, "ded": 183},
+          "syndrome classes %s" % counts)
 
 
 def test_shapes():
