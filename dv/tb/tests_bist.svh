@@ -175,6 +175,7 @@ task automatic time_watch_wait(input longint limit, output longint measured);
 endtask
 
 `include "wm_scenario.svh"
+`include "tests_program.svh"
 
 // Plain run helpers
 
@@ -241,22 +242,12 @@ function automatic integer cluster_stages(input integer c);
   cluster_stages = wm_cl_max_stage(CL_STAGES, CL_MEMS, c);
 endfunction
 
-// Scenario from the plusargs
+// Register path from the plusargs
 
-task automatic test_bist_scenario();
-  string file;
+task automatic bist_use_path();
   string path;
-  integer only;
-  if (!$value$plusargs("SCN=%s", file)) begin
-    fail("no +SCN=file given");
-    return;
-  end
-  only = -1;
-  void'($value$plusargs("ONLY=%d", only));
   if (!$value$plusargs("PATH=%s", path)) path = "apb";
   if (!$value$plusargs("CLUSTER=%d", bist_path_cluster)) bist_path_cluster = 0;
-
-  // Select the register path
   case (path)
     "tap": begin
       bist_path = PATH_TAP;
@@ -268,8 +259,23 @@ task automatic test_bist_scenario();
       note($sformatf("registers through the WSP and WDR_REG of cluster %0d", bist_path_cluster));
       wsp_regacc_select(bist_path_cluster);
     end
-    default: note("registers through APB");
+    "apb": note("registers through APB");
+    default: fail($sformatf("unknown register path '%s'", path));
   endcase
+endtask
+
+// Scenario from the plusargs
+
+task automatic test_bist_scenario();
+  string file;
+  integer only;
+  if (!$value$plusargs("SCN=%s", file)) begin
+    fail("no +SCN=file given");
+    return;
+  end
+  only = -1;
+  void'($value$plusargs("ONLY=%d", only));
+  bist_use_path();
   scenario_run_file(file, only, 1'b0);
 endtask
 
@@ -788,6 +794,7 @@ task automatic run_bist_test(input string name, output bit found);
     "func_t128_rw": test_func_t128_rw();
     "func_secded": test_func_secded();
     "secded_intest": test_secded_intest();
+    "bist_program": test_bist_program();
     default: found = 1'b0;
   endcase
 endtask
