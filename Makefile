@@ -56,6 +56,10 @@ build/sim_%/Vtb: FORCE
 	verilator $(SIM_OPTIONS) $(if $(filter reduced,$*),-DWM_BUILD_REDUCED) \
 		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/full_$*.f -f dv/tb/tb.f
 
+build/simlean_%/Vtb: FORCE
+	verilator $(SIM_OPTIONS) -DWM_LEAN $(if $(filter reduced,$*),-DWM_BUILD_REDUCED) \
+		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/lean_$*.f -f dv/tb/tb.f
+
 build/unit_%/Vtb: FORCE
 	verilator $(SIM_OPTIONS) --top-module tb_$* --Mdir $(@D) -o Vtb -f dv/unit/$*/tb.f
 

@@ -14,7 +14,7 @@ set failures 0
 
 # Read IDCODE
 irscan wm.tap 0x1
-incr failures [expect "IDCODE" [drscan wm.tap 32 0] 0x1574d001]
+incr failures [expect "IDCODE" [drscan wm.tap 32 0] $wm_idcode]
 
 # Write SEGSEL, then read it back while writing the reset value
 irscan wm.tap 0x4

@@ -21,7 +21,13 @@ module tb_top;
   localparam [MAX_CLUSTERS*CL_MEMS_W-1:0] CL_MEMS = 20'h84108;
   localparam [MAX_CLUSTERS*CL_STAGES_W-1:0] CL_STAGES = 128'hFFAA5500_FFAA5500_0000FA50_0000FA50;
 `endif
+`ifdef WM_LEAN
+  localparam [31:0] IDCODE = TAP_IDCODE_LEAN;
+  localparam bit LEAN = 1'b1;
+`else
   localparam [31:0] IDCODE = TAP_IDCODE_DEFAULT;
+  localparam bit LEAN = 1'b0;
+`endif
 
   localparam integer NC = NUM_CLUSTERS;
   localparam integer NM = wm_cl_total(CL_MEMS, NUM_CLUSTERS);
@@ -149,6 +155,85 @@ module tb_top;
   longint unsigned cycle;
 
   // Design under test
+`ifdef WM_LEAN
+  wm_mbist_lean #(
+      .NUM_CLUSTERS(NUM_CLUSTERS),
+      .CL_SHAPE(CL_SHAPE),
+      .CL_MEMS(CL_MEMS),
+      .CL_STAGES(CL_STAGES)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .func_rst_n(func_rst_n),
+      .tck(tck),
+      .trst_n(trst_n),
+      .tms(tms),
+      .tdi(tdi),
+      .tdo(tdo),
+      .tdo_en(tdo_en),
+      .wsp_wrstn(wsp_wrstn),
+      .wsp_selectwir(wsp_selectwir),
+      .wsp_shiftwr(wsp_shiftwr),
+      .wsp_capturewr(wsp_capturewr),
+      .wsp_updatewr(wsp_updatewr),
+      .wsp_transferdr(wsp_transferdr),
+      .wsp_wsi(wsp_wsi),
+      .wsp_wso(wsp_wso),
+      .irq(irq),
+      .test_active(test_active),
+      .f72_me(f72_me),
+      .f72_we(f72_we),
+      .f72_addr(f72_addr),
+      .f72_wdata(f72_wdata),
+      .f72_rdata(f72_rdata),
+      .f72_sec(f72_sec),
+      .f72_ded(f72_ded),
+      .m72_me(m72_me),
+      .m72_cken(m72_cken),
+      .m72_we(m72_we),
+      .m72_addr(m72_addr),
+      .m72_din(m72_din),
+      .m72_dout(m72_dout),
+      .f128_re(f128_re),
+      .f128_raddr(f128_raddr),
+      .f128_rdata(f128_rdata),
+      .f128_we(f128_we),
+      .f128_waddr(f128_waddr),
+      .f128_wdata(f128_wdata),
+      .m128_re(m128_re),
+      .m128_rcken(m128_rcken),
+      .m128_raddr(m128_raddr),
+      .m128_dout(m128_dout),
+      .m128_we(m128_we),
+      .m128_wcken(m128_wcken),
+      .m128_waddr(m128_waddr),
+      .m128_din(m128_din),
+      .f32_me(f32_me),
+      .f32_we(f32_we),
+      .f32_addr(f32_addr),
+      .f32_wdata(f32_wdata),
+      .f32_rdata(f32_rdata),
+      .m32_me(m32_me),
+      .m32_cken(m32_cken),
+      .m32_we(m32_we),
+      .m32_addr(m32_addr),
+      .m32_din(m32_din),
+      .m32_dout(m32_dout)
+  );
+
+  // No APB, eFuse or repair ports in Lean
+  assign prdata = '0;
+  assign pready = 1'b0;
+  assign pslverr = 1'b0;
+  assign m72_rr_valid = '0;
+  assign m72_rr_addr = '0;
+  assign m72_cr_valid = '0;
+  assign m72_cr_io = '0;
+  assign m128_rr_valid = '0;
+  assign m128_rr_addr = '0;
+  assign m128_cr_valid = '0;
+  assign m128_cr_io = '0;
+`else
   wm_mbist_full #(
       .NUM_CLUSTERS(NUM_CLUSTERS),
       .CL_SHAPE(CL_SHAPE),
@@ -239,6 +324,7 @@ module tb_top;
       .m32_din(m32_din),
       .m32_dout(m32_dout)
   );
+`endif
 
   // Macro models
   genvar k;
@@ -399,6 +485,7 @@ module tb_top;
   );
 
   // eFuse macro model
+`ifndef WM_LEAN
   wm_efuse_model u_efuse (
       .clk(clk),
       .rd(efuse_rd),
@@ -409,6 +496,7 @@ module tb_top;
       .bit_addr(efuse_bit),
       .busy(efuse_busy)
   );
+`endif
 
   // Functional outputs away from their safe value, by global index
   wire [NM-1:0] func_unsafe;
@@ -545,7 +633,11 @@ module tb_top;
 
   task automatic finish_test();
     integer total;
+`ifdef WM_LEAN
+    total = errors + u_checks.errors;
+`else
     total = errors + u_checks.errors + u_efuse.errors;
+`endif
     if (total == 0) $display("TEST PASSED: %s", test_name);
     else $display("TEST FAILED: %s with %0d errors", test_name, total);
     $finish;

@@ -5,7 +5,7 @@
 localparam integer RUN_POLL_LIMIT = 200_000;
 
 function automatic [31:0] build_value();
-  build_value = (32'd1 << 16) | (NM << 4) | NC;
+  build_value = (LEAN ? 32'd0 : 32'd1 << BUILD_FULL_BIT) | (NM << BUILD_MEMS_LSB) | (NC << BUILD_CLUSTERS_LSB);
 endfunction
 
 // Bits of RUN_SELn and WEIGHTn that the build has

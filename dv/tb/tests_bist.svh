@@ -176,6 +176,7 @@ endtask
 
 `include "wm_scenario.svh"
 `include "tests_program.svh"
+`include "tests_lean.svh"
 
 // Plain run helpers
 
@@ -795,6 +796,8 @@ task automatic run_bist_test(input string name, output bit found);
     "func_secded": test_func_secded();
     "secded_intest": test_secded_intest();
     "bist_program": test_bist_program();
+    "lean_regs": test_lean_regs();
+    "lean_reset": test_lean_reset();
     default: found = 1'b0;
   endcase
 endtask

@@ -20,6 +20,12 @@ bit apb_rsp_slverr;
 
 task automatic apb_access(input bit write, input [11:0] address, input [31:0] write_data, input [3:0] strobes,
                           output [31:0] read_data, output bit slverr);
+  if (LEAN) begin
+    fail("APB transfer requested, but the Lean build has no APB");
+    read_data = '0;
+    slverr = 1'b1;
+    return;
+  end
   wait (!apb_busy);
   apb_busy = 1'b1;
   apb_req_write = write;
