@@ -1,39 +1,65 @@
 // IEEE 1500 cluster wrapper
 
-module wm_wrapper #(
-    parameter integer SHAPE = 0,
-    parameter integer NMEM  = 1,
-    // Cells of the segment, derived: one per port, two ports on a T128 memory
-    parameter integer NPORT = (SHAPE == 1) ? 2 * NMEM : NMEM
-) (
-    input              tck,
-    input              wrst_n,
-    input              selectwir,
-    input              shiftwr,
-    input              capturewr,
-    input              updatewr,
-    input              transferdr,
-    input              wsi,
-    output             wso,
-    output             wr_clamp,
-    output             wr_intest,
-    output             wr_hold,
-    output [NPORT-1:0] wr_upd,
-    output [     71:0] wr_intest_data,
-    output [      3:0] wr_intest_collar,
-    output             wr_intest_select,
-    input  [     71:0] wr_intest_resp,
-    input              core_rst_n,
-    output             wr_req,
-    output             wr_write,
-    output [      9:0] wr_addr,
-    output [     31:0] wr_wdata,
-    input              wr_ack,
-    input  [     31:0] wr_rdata,
-    input              wr_err
+module wm_wrapper (
+    tck,
+    wrst_n,
+    selectwir,
+    shiftwr,
+    capturewr,
+    updatewr,
+    transferdr,
+    wsi,
+    wso,
+    wr_clamp,
+    wr_intest,
+    wr_hold,
+    wr_upd,
+    wr_intest_data,
+    wr_intest_collar,
+    wr_intest_select,
+    wr_intest_resp,
+    core_rst_n,
+    wr_req,
+    wr_write,
+    wr_addr,
+    wr_wdata,
+    wr_ack,
+    wr_rdata,
+    wr_err
 );
 
+  parameter integer SHAPE = 0;
+  parameter integer NMEM = 1;
+  // Cells of the segment, derived: one per port, two ports on a T128 memory
+  parameter integer NPORT = (SHAPE == 1) ? 2 * NMEM : NMEM;
+
   `include "wm_opcodes.vh"
+
+  input tck;
+  input wrst_n;
+  input selectwir;
+  input shiftwr;
+  input capturewr;
+  input updatewr;
+  input transferdr;
+  input wsi;
+  output wso;
+  output wr_clamp;
+  output wr_intest;
+  output wr_hold;
+  output [NPORT-1:0] wr_upd;
+  output [INTEST_DATA_W-1:0] wr_intest_data;
+  output [INTEST_COLLAR_W-1:0] wr_intest_collar;
+  output wr_intest_select;
+  input [INTEST_DATA_W-1:0] wr_intest_resp;
+  input core_rst_n;
+  output wr_req;
+  output wr_write;
+  output [REG_ADDR_W-1:0] wr_addr;
+  output [REG_DATA_W-1:0] wr_wdata;
+  input wr_ack;
+  input [REG_DATA_W-1:0] wr_rdata;
+  input wr_err;
 
   reg  [WIR_W-1:0] wr_wir_q;
   reg  [WIR_W-1:0] wr_instr_q;

@@ -1,64 +1,118 @@
 // March controller
 
-module wm_ctrl #(
-    parameter integer SHAPE = 0,
-    parameter integer NMEM  = 1,
-    parameter integer MAXS  = 1
-) (
-    input          clk,
-    input          rst_n,
-    input  [  5:0] cfg_algo,
-    input  [  1:0] cfg_order,
-    input  [  1:0] cfg_bg,
-    input          cfg_stop_on_fail,
-    input          cfg_stop_at_en,
-    input  [  3:0] cfg_pause_shift,
-    input  [ 15:0] cfg_pause,
-    input  [ 15:0] cfg_diag_start,
-    input  [ 18:0] cfg_stop_at,
-    input          run_start,
-    input          batch_start,
-    input  [ 15:0] batch_mask,
-    input          abort,
-    input          hold,
-    output         batch_done,
-    output [ 15:0] batch_fail,
-    output         batch_early,
-    output         list_stop,
-    output         busy,
-    output [  2:0] state,
-    output [  4:0] element,
-    output         wrapper_abort,
-    output         fetch_req,
-    output [  5:0] fetch_addr,
-    input          fetch_gnt,
-    input          fetch_valid,
-    input  [ 19:0] fetch_data,
-    output [  1:0] sp_op,
-    output [ 10:0] sp_addr,
-    output         sp_x,
-    output         sp_y,
-    output [127:0] iosel,
-    input  [ 15:0] ret_fail,
-    input          fifo_pop,
-    output [ 18:0] diag_head,
-    output         diag_head_valid,
-    output [ 15:0] diag_map,
-    output [  2:0] diag_count,
-    output         diag_overflow,
-    output         diag_stopped,
-    output         diag_filled,
-    output [ 15:0] diag_dropped,
-    output         overflow_evt,
-    output         fail_evt,
-    input          readout_go,
-    input  [  3:0] readout_collar,
-    input  [  1:0] readout_window,
-    output         readout_busy,
-    output [ 31:0] readout_data
+module wm_ctrl (
+    clk,
+    rst_n,
+    cfg_algo,
+    cfg_order,
+    cfg_bg,
+    cfg_stop_on_fail,
+    cfg_stop_at_en,
+    cfg_pause_shift,
+    cfg_pause,
+    cfg_diag_start,
+    cfg_stop_at,
+    run_start,
+    batch_start,
+    batch_mask,
+    abort,
+    hold,
+    batch_done,
+    batch_fail,
+    batch_early,
+    list_stop,
+    busy,
+    state,
+    element,
+    wrapper_abort,
+    fetch_req,
+    fetch_addr,
+    fetch_gnt,
+    fetch_valid,
+    fetch_data,
+    sp_op,
+    sp_addr,
+    sp_x,
+    sp_y,
+    iosel,
+    ret_fail,
+    fifo_pop,
+    diag_head,
+    diag_head_valid,
+    diag_map,
+    diag_count,
+    diag_overflow,
+    diag_stopped,
+    diag_filled,
+    diag_dropped,
+    overflow_evt,
+    fail_evt,
+    readout_go,
+    readout_collar,
+    readout_window,
+    readout_busy,
+    readout_data
 );
 
+  parameter integer SHAPE = 0;
+  parameter integer NMEM = 1;
+  parameter integer MAXS = 1;
+
   `include "wm_shapes.vh"
+  `include "wm_opcodes.vh"
+  `include "wm_regmap.vh"
+
+  input clk;
+  input rst_n;
+  input [ALGO_W-1:0] cfg_algo;
+  input [ORDER_W-1:0] cfg_order;
+  input [BG_W-1:0] cfg_bg;
+  input cfg_stop_on_fail;
+  input cfg_stop_at_en;
+  input [PAUSE_SHIFT_W-1:0] cfg_pause_shift;
+  input [PAUSE_W-1:0] cfg_pause;
+  input [DIAG_N_W-1:0] cfg_diag_start;
+  input [STOP_AT_W-1:0] cfg_stop_at;
+  input run_start;
+  input batch_start;
+  input [MAX_MEMS-1:0] batch_mask;
+  input abort;
+  input hold;
+  output batch_done;
+  output [MAX_MEMS-1:0] batch_fail;
+  output batch_early;
+  output list_stop;
+  output busy;
+  output [CST_W-1:0] state;
+  output [ELEM_IDX_W-1:0] element;
+  output wrapper_abort;
+  output fetch_req;
+  output [FETCH_ADDR_W-1:0] fetch_addr;
+  input fetch_gnt;
+  input fetch_valid;
+  input [ELEM_W-1:0] fetch_data;
+  output [OP_W-1:0] sp_op;
+  output [MAX_AW-1:0] sp_addr;
+  output sp_x;
+  output sp_y;
+  output [MAX_DW-1:0] iosel;
+  input [MAX_MEMS-1:0] ret_fail;
+  input fifo_pop;
+  output [STOP_AT_W-1:0] diag_head;
+  output diag_head_valid;
+  output [MAX_MEMS-1:0] diag_map;
+  output [DIAG_COUNT_W-1:0] diag_count;
+  output diag_overflow;
+  output diag_stopped;
+  output diag_filled;
+  output [DROP_W-1:0] diag_dropped;
+  output overflow_evt;
+  output fail_evt;
+  input readout_go;
+  input [ROUT_COLLAR_W-1:0] readout_collar;
+  input [ROUT_WINDOW_W-1:0] readout_window;
+  output readout_busy;
+  output [REG_DATA_W-1:0] readout_data;
 
   localparam integer AW = wm_shape_aw(SHAPE);
   localparam integer DW = wm_shape_dw(SHAPE);

@@ -1,27 +1,41 @@
 // Program store and algorithm ROM
 
 module wm_prog_store (
-    input         clk,
-    input         rst_n,
-    input         ps_we,
-    input  [ 4:0] ps_waddr,
-    input  [19:0] ps_wdata,
-    input         ps_rd,
-    input  [ 4:0] ps_raddr,
-    output [19:0] ps_rdata,
-    input  [ 3:0] fetch_req,
-    input  [23:0] fetch_addr,
-    output [ 3:0] fetch_gnt,
-    output [19:0] fetch_data,
-    output [ 3:0] fetch_valid
+    clk,
+    rst_n,
+    ps_we,
+    ps_waddr,
+    ps_wdata,
+    ps_rd,
+    ps_raddr,
+    ps_rdata,
+    fetch_req,
+    fetch_addr,
+    fetch_gnt,
+    fetch_data,
+    fetch_valid
 );
 
   `include "wm_opcodes.vh"
 
   localparam integer NUM_REQ = 4;
   localparam integer REQ_IDX_W = 2;
-  localparam integer WORD_IDX_W = 5;
+  localparam integer WORD_IDX_W = PROG_ADDR_W;
   localparam [WORD_IDX_W-1:0] STORE_WORDS = PROG_WORDS[WORD_IDX_W-1:0];
+
+  input clk;
+  input rst_n;
+  input ps_we;
+  input [PROG_ADDR_W-1:0] ps_waddr;
+  input [ELEM_W-1:0] ps_wdata;
+  input ps_rd;
+  input [PROG_ADDR_W-1:0] ps_raddr;
+  output [ELEM_W-1:0] ps_rdata;
+  input [NUM_REQ-1:0] fetch_req;
+  input [NUM_REQ*FETCH_ADDR_W-1:0] fetch_addr;
+  output [NUM_REQ-1:0] fetch_gnt;
+  output [ELEM_W-1:0] fetch_data;
+  output [NUM_REQ-1:0] fetch_valid;
 
   // Built-in programs, packed back to back from address 0
   // March SS-R has nine elements, so the programs cannot sit eight addresses apart.

@@ -114,10 +114,10 @@ module wm_mbist_core (
   output [NC-1:0] wsp_wso;
   input apb_rq_valid;
   input apb_rq_write;
-  input [9:0] apb_rq_addr;
-  input [31:0] apb_rq_wdata;
+  input [REG_ADDR_W-1:0] apb_rq_addr;
+  input [REG_DATA_W-1:0] apb_rq_wdata;
   output apb_rq_grant;
-  output [31:0] apb_rs_rdata;
+  output [REG_DATA_W-1:0] apb_rs_rdata;
   output apb_rs_err;
   output irq;
   output [NM-1:0] test_active;
@@ -264,88 +264,88 @@ module wm_mbist_core (
   );
 
   // Register requests, APB first
-  wire [     4:0] rq_valid;
-  wire [     4:0] rq_write;
-  wire [5*10-1:0] rq_addr;
-  wire [5*32-1:0] rq_wdata;
-  wire [     4:0] rq_grant;
-  wire [    31:0] rs_rdata;
-  wire            rs_err;
+  wire [           NUM_REQ-1:0] rq_valid;
+  wire [           NUM_REQ-1:0] rq_write;
+  wire [NUM_REQ*REG_ADDR_W-1:0] rq_addr;
+  wire [NUM_REQ*REG_DATA_W-1:0] rq_wdata;
+  wire [           NUM_REQ-1:0] rq_grant;
+  wire [        REG_DATA_W-1:0] rs_rdata;
+  wire                          rs_err;
 
-  assign rq_valid[0]    = apb_rq_valid;
-  assign rq_write[0]    = apb_rq_write;
-  assign rq_addr[9:0]   = apb_rq_addr;
-  assign rq_wdata[31:0] = apb_rq_wdata;
-  assign apb_rq_grant   = rq_grant[0];
-  assign apb_rs_rdata   = rs_rdata;
-  assign apb_rs_err     = rs_err;
+  assign rq_valid[0]             = apb_rq_valid;
+  assign rq_write[0]             = apb_rq_write;
+  assign rq_addr[0+:REG_ADDR_W]  = apb_rq_addr;
+  assign rq_wdata[0+:REG_DATA_W] = apb_rq_wdata;
+  assign apb_rq_grant            = rq_grant[0];
+  assign apb_rs_rdata            = rs_rdata;
+  assign apb_rs_err              = rs_err;
 
   // Run control and controller buses
-  wire                      run_start;
-  wire [            NC-1:0] run_abort;
-  wire [      BUDGET_W-1:0] cfg_budget;
-  wire [            NM-1:0] cfg_run_sel;
-  wire [   NM*WEIGHT_W-1:0] cfg_weight;
-  wire [      NM*RES_W-1:0] sched_result;
-  wire [            NC-1:0] sched_busy;
-  wire [            NC-1:0] sched_done;
-  wire                      sched_aborted;
-  wire [            NC-1:0] sched_done_evt;
-  wire                      sched_fail_evt;
-  wire                      sched_abort_evt;
-  wire [            NC-1:0] cl_hold;
+  wire                                 run_start;
+  wire [                       NC-1:0] run_abort;
+  wire [                 BUDGET_W-1:0] cfg_budget;
+  wire [                       NM-1:0] cfg_run_sel;
+  wire [              NM*WEIGHT_W-1:0] cfg_weight;
+  wire [                 NM*RES_W-1:0] sched_result;
+  wire [                       NC-1:0] sched_busy;
+  wire [                       NC-1:0] sched_done;
+  wire                                 sched_aborted;
+  wire [                       NC-1:0] sched_done_evt;
+  wire                                 sched_fail_evt;
+  wire                                 sched_abort_evt;
+  wire [                       NC-1:0] cl_hold;
 
-  wire [         NC*16-1:0] ctrl_cfg;
-  wire [         NC*16-1:0] ctrl_pause;
-  wire [         NC*16-1:0] ctrl_diag_start;
-  wire [         NC*19-1:0] ctrl_stop_at;
-  wire [            NC-1:0] ctrl_fifo_pop;
-  wire [            NC-1:0] ctrl_readout_go;
-  wire [          NC*4-1:0] ctrl_readout_collar;
-  wire [          NC*2-1:0] ctrl_readout_window;
-  wire [         NC*19-1:0] ctrl_diag_head;
-  wire [            NC-1:0] ctrl_diag_head_valid;
-  wire [         NC*16-1:0] ctrl_diag_map;
-  wire [          NC*3-1:0] ctrl_diag_count;
-  wire [            NC-1:0] ctrl_diag_overflow;
-  wire [            NC-1:0] ctrl_diag_stopped;
-  wire [            NC-1:0] ctrl_diag_filled;
-  wire [         NC*16-1:0] ctrl_diag_dropped;
-  wire [            NC-1:0] ctrl_overflow_evt;
-  wire [            NC-1:0] ctrl_fail_evt;
-  wire [            NC-1:0] ctrl_readout_busy;
-  wire [         NC*32-1:0] ctrl_readout_data;
-  wire [          NC*3-1:0] ctrl_state;
-  wire [          NC*5-1:0] ctrl_element;
-  wire [            NC-1:0] ctrl_wrapper_abort;
+  wire [                 NC*CFG_W-1:0] ctrl_cfg;
+  wire [               NC*PAUSE_W-1:0] ctrl_pause;
+  wire [              NC*DIAG_N_W-1:0] ctrl_diag_start;
+  wire [             NC*STOP_AT_W-1:0] ctrl_stop_at;
+  wire [                       NC-1:0] ctrl_fifo_pop;
+  wire [                       NC-1:0] ctrl_readout_go;
+  wire [         NC*ROUT_COLLAR_W-1:0] ctrl_readout_collar;
+  wire [         NC*ROUT_WINDOW_W-1:0] ctrl_readout_window;
+  wire [             NC*STOP_AT_W-1:0] ctrl_diag_head;
+  wire [                       NC-1:0] ctrl_diag_head_valid;
+  wire [              NC*MAX_MEMS-1:0] ctrl_diag_map;
+  wire [          NC*DIAG_COUNT_W-1:0] ctrl_diag_count;
+  wire [                       NC-1:0] ctrl_diag_overflow;
+  wire [                       NC-1:0] ctrl_diag_stopped;
+  wire [                       NC-1:0] ctrl_diag_filled;
+  wire [                NC*DROP_W-1:0] ctrl_diag_dropped;
+  wire [                       NC-1:0] ctrl_overflow_evt;
+  wire [                       NC-1:0] ctrl_fail_evt;
+  wire [                       NC-1:0] ctrl_readout_busy;
+  wire [            NC*REG_DATA_W-1:0] ctrl_readout_data;
+  wire [                 NC*CST_W-1:0] ctrl_state;
+  wire [            NC*ELEM_IDX_W-1:0] ctrl_element;
+  wire [                       NC-1:0] ctrl_wrapper_abort;
 
-  wire [            NC-1:0] ctrl_busy;
-  wire [            NC-1:0] ctrl_batch_done;
-  wire [         NC*16-1:0] ctrl_batch_fail;
-  wire [            NC-1:0] ctrl_batch_early;
-  wire [            NC-1:0] ctrl_list_stop;
-  wire [            NC-1:0] ctrl_batch_start;
-  wire [         NC*16-1:0] ctrl_batch_mask;
-  wire [            NC-1:0] ctrl_abort;
+  wire [                       NC-1:0] ctrl_busy;
+  wire [                       NC-1:0] ctrl_batch_done;
+  wire [              NC*MAX_MEMS-1:0] ctrl_batch_fail;
+  wire [                       NC-1:0] ctrl_batch_early;
+  wire [                       NC-1:0] ctrl_list_stop;
+  wire [                       NC-1:0] ctrl_batch_start;
+  wire [              NC*MAX_MEMS-1:0] ctrl_batch_mask;
+  wire [                       NC-1:0] ctrl_abort;
 
   // Program store fetch ports, four controllers wide
-  wire                      ps_we;
-  wire [               4:0] ps_waddr;
-  wire [              19:0] ps_wdata;
-  wire                      ps_rd;
-  wire [               4:0] ps_raddr;
-  wire [              19:0] ps_rdata;
-  wire [               3:0] fetch_req;
-  wire [4*FETCH_ADDR_W-1:0] fetch_addr;
-  wire [               3:0] fetch_gnt;
-  wire [        ELEM_W-1:0] fetch_data;
-  wire [               3:0] fetch_valid;
+  wire                                 ps_we;
+  wire [              PROG_ADDR_W-1:0] ps_waddr;
+  wire [                   ELEM_W-1:0] ps_wdata;
+  wire                                 ps_rd;
+  wire [              PROG_ADDR_W-1:0] ps_raddr;
+  wire [                   ELEM_W-1:0] ps_rdata;
+  wire [             MAX_CLUSTERS-1:0] fetch_req;
+  wire [MAX_CLUSTERS*FETCH_ADDR_W-1:0] fetch_addr;
+  wire [             MAX_CLUSTERS-1:0] fetch_gnt;
+  wire [                   ELEM_W-1:0] fetch_data;
+  wire [             MAX_CLUSTERS-1:0] fetch_valid;
 
   // Clusters
   genvar c;
   genvar m;
   generate
-    for (c = 0; c < 4; c = c + 1) begin : g_cl
+    for (c = 0; c < MAX_CLUSTERS; c = c + 1) begin : g_cl
       if (c < NC) begin : g_built
         localparam integer SHAPE = wm_cl_shape(CL_SHAPE, c);
         localparam integer NMEM = wm_cl_mems(CL_MEMS, c);
@@ -356,27 +356,28 @@ module wm_mbist_core (
         localparam integer DW = wm_shape_dw(SHAPE);
         localparam integer PPM = wm_shape_ports(SHAPE);
         localparam integer NPORT = NMEM * PPM;
-        localparam [31:0] STAGES = CL_STAGES[c*32+:32];
+        localparam [CL_STAGES_W-1:0] STAGES = CL_STAGES[c*CL_STAGES_W+:CL_STAGES_W];
+        localparam integer WORD_W = OP_W + AW + 2;
 
-        wire             wrst_n = wsp_wrstn[c] & trst_n;
-        wire             wr_clamp;
-        wire             wr_intest;
-        wire             wr_hold;
-        wire [NPORT-1:0] wr_upd;
-        wire [     71:0] wr_intest_data;
-        wire [      3:0] wr_intest_collar;
-        wire             wr_intest_select;
-        wire [     71:0] wr_intest_resp;
-        wire             wr_req;
-        wire             wr_write;
-        wire [      9:0] wr_addr;
-        wire [     31:0] wr_wdata;
-        wire             wr_ack;
-        wire [     31:0] wr_rdata;
-        wire             wr_err;
-        wire [      2:0] hold_modes;
-        wire [      1:0] mode_sync;
-        wire [NPORT-1:0] clamp_upd;
+        wire                       wrst_n = wsp_wrstn[c] & trst_n;
+        wire                       wr_clamp;
+        wire                       wr_intest;
+        wire                       wr_hold;
+        wire [          NPORT-1:0] wr_upd;
+        wire [  INTEST_DATA_W-1:0] wr_intest_data;
+        wire [INTEST_COLLAR_W-1:0] wr_intest_collar;
+        wire                       wr_intest_select;
+        wire [  INTEST_DATA_W-1:0] wr_intest_resp;
+        wire                       wr_req;
+        wire                       wr_write;
+        wire [     REG_ADDR_W-1:0] wr_addr;
+        wire [     REG_DATA_W-1:0] wr_wdata;
+        wire                       wr_ack;
+        wire [     REG_DATA_W-1:0] wr_rdata;
+        wire                       wr_err;
+        wire [                2:0] hold_modes;
+        wire [                1:0] mode_sync;
+        wire [          NPORT-1:0] clamp_upd;
 
         // Wrapper
         wm_wrapper #(
@@ -423,8 +424,8 @@ module wm_mbist_core (
             .err        (wr_err),
             .rq_valid   (rq_valid[1+c]),
             .rq_write   (rq_write[1+c]),
-            .rq_addr    (rq_addr[(1+c)*10+:10]),
-            .rq_wdata   (rq_wdata[(1+c)*32+:32]),
+            .rq_addr    (rq_addr[(1+c)*REG_ADDR_W+:REG_ADDR_W]),
+            .rq_wdata   (rq_wdata[(1+c)*REG_DATA_W+:REG_DATA_W]),
             .rq_grant   (rq_grant[1+c]),
             .rs_rdata   (rs_rdata),
             .rs_err     (rs_err)
@@ -470,16 +471,17 @@ module wm_mbist_core (
         );
 
         // Controller
-        wire [             1:0] sp_op;
-        wire [            10:0] sp_addr;
+        wire [        OP_W-1:0] sp_op;
+        wire [      MAX_AW-1:0] sp_addr;
         wire                    sp_x;
         wire                    sp_y;
-        wire [           127:0] iosel;
-        wire [            15:0] ret_fail;
+        wire [      MAX_DW-1:0] iosel;
+        wire [    MAX_MEMS-1:0] ret_fail;
         wire [        NMEM-1:0] spine_ret_fail;
-        wire [ NMEM*(4+AW)-1:0] tap_word;
+        wire [ NMEM*WORD_W-1:0] tap_word;
         wire [        NMEM-1:0] col_fail;
-        wire [            15:0] cfg_s = ctrl_cfg[c*16+:16];
+        wire [       CFG_W-1:0] cfg_s = ctrl_cfg[c*CFG_W+:CFG_W];
+        wire                    cfg_repair_unused = cfg_s[CFG_REPAIR_BIT];
         wire                    ctrl_fetch_req;
         wire [FETCH_ADDR_W-1:0] ctrl_fetch_addr;
 
@@ -491,26 +493,26 @@ module wm_mbist_core (
             .clk             (clk),
             .rst_n           (srst_n),
             .cfg_algo        (cfg_s[CFG_ALGO_LSB+:ALGO_W]),
-            .cfg_order       (cfg_s[CFG_ORDER_LSB+:2]),
-            .cfg_bg          (cfg_s[CFG_BG_LSB+:2]),
+            .cfg_order       (cfg_s[CFG_ORDER_LSB+:ORDER_W]),
+            .cfg_bg          (cfg_s[CFG_BG_LSB+:BG_W]),
             .cfg_stop_on_fail(cfg_s[CFG_STOP_ON_FAIL_BIT]),
             .cfg_stop_at_en  (cfg_s[CFG_STOP_AT_EN_BIT]),
-            .cfg_pause_shift (cfg_s[CFG_PAUSE_SHIFT_LSB+:4]),
-            .cfg_pause       (ctrl_pause[c*16+:16]),
-            .cfg_diag_start  (ctrl_diag_start[c*16+:16]),
-            .cfg_stop_at     (ctrl_stop_at[c*19+:19]),
+            .cfg_pause_shift (cfg_s[CFG_PAUSE_SHIFT_LSB+:PAUSE_SHIFT_W]),
+            .cfg_pause       (ctrl_pause[c*PAUSE_W+:PAUSE_W]),
+            .cfg_diag_start  (ctrl_diag_start[c*DIAG_N_W+:DIAG_N_W]),
+            .cfg_stop_at     (ctrl_stop_at[c*STOP_AT_W+:STOP_AT_W]),
             .run_start       (run_start),
             .batch_start     (ctrl_batch_start[c]),
-            .batch_mask      (ctrl_batch_mask[c*16+:16]),
+            .batch_mask      (ctrl_batch_mask[c*MAX_MEMS+:MAX_MEMS]),
             .abort           (ctrl_abort[c]),
             .hold            (cl_hold[c]),
             .batch_done      (ctrl_batch_done[c]),
-            .batch_fail      (ctrl_batch_fail[c*16+:16]),
+            .batch_fail      (ctrl_batch_fail[c*MAX_MEMS+:MAX_MEMS]),
             .batch_early     (ctrl_batch_early[c]),
             .list_stop       (ctrl_list_stop[c]),
             .busy            (ctrl_busy[c]),
-            .state           (ctrl_state[c*3+:3]),
-            .element         (ctrl_element[c*5+:5]),
+            .state           (ctrl_state[c*CST_W+:CST_W]),
+            .element         (ctrl_element[c*ELEM_IDX_W+:ELEM_IDX_W]),
             .wrapper_abort   (ctrl_wrapper_abort[c]),
             .fetch_req       (ctrl_fetch_req),
             .fetch_addr      (ctrl_fetch_addr),
@@ -524,28 +526,28 @@ module wm_mbist_core (
             .iosel           (iosel),
             .ret_fail        (ret_fail),
             .fifo_pop        (ctrl_fifo_pop[c]),
-            .diag_head       (ctrl_diag_head[c*19+:19]),
+            .diag_head       (ctrl_diag_head[c*STOP_AT_W+:STOP_AT_W]),
             .diag_head_valid (ctrl_diag_head_valid[c]),
-            .diag_map        (ctrl_diag_map[c*16+:16]),
-            .diag_count      (ctrl_diag_count[c*3+:3]),
+            .diag_map        (ctrl_diag_map[c*MAX_MEMS+:MAX_MEMS]),
+            .diag_count      (ctrl_diag_count[c*DIAG_COUNT_W+:DIAG_COUNT_W]),
             .diag_overflow   (ctrl_diag_overflow[c]),
             .diag_stopped    (ctrl_diag_stopped[c]),
             .diag_filled     (ctrl_diag_filled[c]),
-            .diag_dropped    (ctrl_diag_dropped[c*16+:16]),
+            .diag_dropped    (ctrl_diag_dropped[c*DROP_W+:DROP_W]),
             .overflow_evt    (ctrl_overflow_evt[c]),
             .fail_evt        (ctrl_fail_evt[c]),
             .readout_go      (ctrl_readout_go[c]),
-            .readout_collar  (ctrl_readout_collar[c*4+:4]),
-            .readout_window  (ctrl_readout_window[c*2+:2]),
+            .readout_collar  (ctrl_readout_collar[c*ROUT_COLLAR_W+:ROUT_COLLAR_W]),
+            .readout_window  (ctrl_readout_window[c*ROUT_WINDOW_W+:ROUT_WINDOW_W]),
             .readout_busy    (ctrl_readout_busy[c]),
-            .readout_data    (ctrl_readout_data[c*32+:32])
+            .readout_data    (ctrl_readout_data[c*REG_DATA_W+:REG_DATA_W])
         );
 
         assign fetch_req[c]                             = ctrl_fetch_req;
         assign fetch_addr[c*FETCH_ADDR_W+:FETCH_ADDR_W] = ctrl_fetch_addr;
 
-        if (NMEM < 16) begin : g_ret_pad
-          assign ret_fail = {{(16 - NMEM) {1'b0}}, spine_ret_fail};
+        if (NMEM < MAX_MEMS) begin : g_ret_pad
+          assign ret_fail = {{(MAX_MEMS - NMEM) {1'b0}}, spine_ret_fail};
         end else begin : g_ret_full
           assign ret_fail = spine_ret_fail;
         end
@@ -578,17 +580,17 @@ module wm_mbist_core (
 
         // Collars of the cluster's shape
         if (SHAPE == SHAPE_S72) begin : g_s72
-          wire    [NMEM*72-1:0] intest_resp;
-          reg     [       71:0] intest_or;
-          integer               k;
+          wire    [NMEM*INTEST_DATA_W-1:0] intest_resp;
+          reg     [     INTEST_DATA_W-1:0] intest_or;
+          integer                          k;
 
           for (m = 0; m < NMEM; m = m + 1) begin : g_mem
             localparam integer G = SFIRST + m;
             wm_collar_s72 u_collar (
                 .clk          (clk),
                 .rst_n        (srst_n),
-                .sp_word      (tap_word[m*(4+AW)+:(4+AW)]),
-                .col_index    (m[3:0]),
+                .sp_word      (tap_word[m*WORD_W+:WORD_W]),
+                .col_index    (m[CMD_IDX_W-1:0]),
                 .iosel        (iosel[DW-1:0]),
                 .hold_safe    (hold_modes[0]),
                 .hold_clamp   (hold_modes[1]),
@@ -616,20 +618,23 @@ module wm_mbist_core (
                 .intest_sel   (wr_intest & (wr_intest_collar == m)),
                 .intest_data  (wr_intest_data),
                 .intest_select(wr_intest_select),
-                .intest_resp  (intest_resp[m*72+:72])
+                .intest_resp  (intest_resp[m*INTEST_DATA_W+:INTEST_DATA_W])
             );
           end
 
           // Combine INTEST responses, each collar gates its own
           always @(*) begin
-            intest_or = 72'd0;
-            for (k = 0; k < NMEM; k = k + 1) intest_or = intest_or | intest_resp[k*72+:72];
+            intest_or = {INTEST_DATA_W{1'b0}};
+            for (k = 0; k < NMEM; k = k + 1)
+            intest_or = intest_or | intest_resp[k*INTEST_DATA_W+:INTEST_DATA_W];
           end
 
           assign wr_intest_resp = intest_or;
         end else begin : g_no_intest
-          wire [72+4+1-1:0] intest_unused = {wr_intest_data, wr_intest_collar, wr_intest_select};
-          assign wr_intest_resp = 72'd0;
+          wire [INTEST_DATA_W+INTEST_COLLAR_W:0] intest_unused = {
+            wr_intest_data, wr_intest_collar, wr_intest_select
+          };
+          assign wr_intest_resp = {INTEST_DATA_W{1'b0}};
         end
 
         if (SHAPE == SHAPE_T128) begin : g_t128
@@ -638,8 +643,8 @@ module wm_mbist_core (
             wm_collar_t128 u_collar (
                 .clk(clk),
                 .rst_n(srst_n),
-                .sp_word(tap_word[m*(4+AW)+:(4+AW)]),
-                .col_index(m[3:0]),
+                .sp_word(tap_word[m*WORD_W+:WORD_W]),
+                .col_index(m[CMD_IDX_W-1:0]),
                 .iosel(iosel[DW-1:0]),
                 .hold_safe(hold_modes[0]),
                 .hold_clamp(hold_modes[1]),
@@ -675,8 +680,8 @@ module wm_mbist_core (
             wm_collar_s32 u_collar (
                 .clk        (clk),
                 .rst_n      (srst_n),
-                .sp_word    (tap_word[m*(4+AW)+:(4+AW)]),
-                .col_index  (m[3:0]),
+                .sp_word    (tap_word[m*WORD_W+:WORD_W]),
+                .col_index  (m[CMD_IDX_W-1:0]),
                 .iosel      (iosel[DW-1:0]),
                 .hold_safe  (hold_modes[0]),
                 .hold_clamp (hold_modes[1]),
@@ -703,8 +708,8 @@ module wm_mbist_core (
         assign fetch_addr[c*FETCH_ADDR_W+:FETCH_ADDR_W] = {FETCH_ADDR_W{1'b0}};
         assign rq_valid[1+c]                            = 1'b0;
         assign rq_write[1+c]                            = 1'b0;
-        assign rq_addr[(1+c)*10+:10]                    = 10'd0;
-        assign rq_wdata[(1+c)*32+:32]                   = 32'd0;
+        assign rq_addr[(1+c)*REG_ADDR_W+:REG_ADDR_W]    = {REG_ADDR_W{1'b0}};
+        assign rq_wdata[(1+c)*REG_DATA_W+:REG_DATA_W]   = {REG_DATA_W{1'b0}};
         wire absent_unused = rq_grant[1+c] | fetch_gnt[c] | fetch_valid[c];
       end
     end

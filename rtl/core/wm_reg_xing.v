@@ -1,23 +1,42 @@
 // Register crossing, clk side
 
 module wm_reg_xing (
-    input             clk,
-    input             rst_n,
-    input             req_async,
-    input             write_async,
-    input      [ 9:0] addr_async,
-    input      [31:0] wdata_async,
-    output reg        ack,
-    output     [31:0] rdata,
-    output            err,
-    output            rq_valid,
-    output            rq_write,
-    output     [ 9:0] rq_addr,
-    output     [31:0] rq_wdata,
-    input             rq_grant,
-    input      [31:0] rs_rdata,
-    input             rs_err
+    clk,
+    rst_n,
+    req_async,
+    write_async,
+    addr_async,
+    wdata_async,
+    ack,
+    rdata,
+    err,
+    rq_valid,
+    rq_write,
+    rq_addr,
+    rq_wdata,
+    rq_grant,
+    rs_rdata,
+    rs_err
 );
+
+  `include "wm_opcodes.vh"
+
+  input clk;
+  input rst_n;
+  input req_async;
+  input write_async;
+  input [REG_ADDR_W-1:0] addr_async;
+  input [REG_DATA_W-1:0] wdata_async;
+  output reg ack;
+  output [REG_DATA_W-1:0] rdata;
+  output err;
+  output rq_valid;
+  output rq_write;
+  output [REG_ADDR_W-1:0] rq_addr;
+  output [REG_DATA_W-1:0] rq_wdata;
+  input rq_grant;
+  input [REG_DATA_W-1:0] rs_rdata;
+  input rs_err;
 
   wire        xing_req_s2;
   reg         xing_armed_q;

@@ -1,80 +1,133 @@
 // Register map and arbiter
 
-module wm_regmap #(
-    parameter integer        NC      = 4,
-    parameter integer        NM      = 48,
-    parameter         [19:0] CL_MEMS = 20'h84108
-) (
-    input clk,
-    input rst_n,
-
-    // requesters: 0 APB, 1+c WDR_REG of cluster c
-    input  [     4:0] rq_valid,
-    input  [     4:0] rq_write,
-    input  [5*10-1:0] rq_addr,
-    input  [5*32-1:0] rq_wdata,
-    output [     4:0] rq_grant,
-    output [    31:0] rs_rdata,
-    output            rs_err,
-
-    // run control
-    output            run_start,
-    output [  NC-1:0] run_abort,
-    output [     9:0] cfg_budget,
-    output [  NM-1:0] cfg_run_sel,
-    output [NM*4-1:0] cfg_weight,
-    input  [NM*4-1:0] sched_result,
-    input  [  NC-1:0] sched_busy,
-    input  [  NC-1:0] sched_done,
-    input             sched_aborted,
-    input  [  NC-1:0] sched_done_evt,
-    input             sched_fail_evt,
-    input             sched_abort_evt,
-    input             repair_ready,
-    input             fuse_busy,
-    input  [  NC-1:0] cl_hold,
-
-    // program store
-    output        ps_we,
-    output [ 4:0] ps_waddr,
-    output [19:0] ps_wdata,
-    output        ps_rd,
-    output [ 4:0] ps_raddr,
-    input  [19:0] ps_rdata,
-
-    // controllers
-    output [NC*16-1:0] ctrl_cfg,
-    output [NC*16-1:0] ctrl_pause,
-    output [NC*16-1:0] ctrl_diag_start,
-    output [NC*19-1:0] ctrl_stop_at,
-    output [   NC-1:0] ctrl_fifo_pop,
-    output [   NC-1:0] ctrl_readout_go,
-    output [ NC*4-1:0] ctrl_readout_collar,
-    output [ NC*2-1:0] ctrl_readout_window,
-    input  [NC*19-1:0] ctrl_diag_head,
-    input  [   NC-1:0] ctrl_diag_head_valid,
-    input  [NC*16-1:0] ctrl_diag_map,
-    input  [ NC*3-1:0] ctrl_diag_count,
-    input  [   NC-1:0] ctrl_diag_overflow,
-    input  [   NC-1:0] ctrl_diag_stopped,
-    input  [   NC-1:0] ctrl_diag_filled,
-    input  [NC*16-1:0] ctrl_diag_dropped,
-    input  [   NC-1:0] ctrl_overflow_evt,
-    input  [   NC-1:0] ctrl_readout_busy,
-    input  [NC*32-1:0] ctrl_readout_data,
-    input  [ NC*3-1:0] ctrl_state,
-    input  [ NC*5-1:0] ctrl_element,
-    input  [   NC-1:0] ctrl_wrapper_abort,
-
-    output irq
+module wm_regmap (
+    clk,
+    rst_n,
+    rq_valid,
+    rq_write,
+    rq_addr,
+    rq_wdata,
+    rq_grant,
+    rs_rdata,
+    rs_err,
+    run_start,
+    run_abort,
+    cfg_budget,
+    cfg_run_sel,
+    cfg_weight,
+    sched_result,
+    sched_busy,
+    sched_done,
+    sched_aborted,
+    sched_done_evt,
+    sched_fail_evt,
+    sched_abort_evt,
+    repair_ready,
+    fuse_busy,
+    cl_hold,
+    ps_we,
+    ps_waddr,
+    ps_wdata,
+    ps_rd,
+    ps_raddr,
+    ps_rdata,
+    ctrl_cfg,
+    ctrl_pause,
+    ctrl_diag_start,
+    ctrl_stop_at,
+    ctrl_fifo_pop,
+    ctrl_readout_go,
+    ctrl_readout_collar,
+    ctrl_readout_window,
+    ctrl_diag_head,
+    ctrl_diag_head_valid,
+    ctrl_diag_map,
+    ctrl_diag_count,
+    ctrl_diag_overflow,
+    ctrl_diag_stopped,
+    ctrl_diag_filled,
+    ctrl_diag_dropped,
+    ctrl_overflow_evt,
+    ctrl_readout_busy,
+    ctrl_readout_data,
+    ctrl_state,
+    ctrl_element,
+    ctrl_wrapper_abort,
+    irq
 );
+
+  parameter integer NC = 4;
+  parameter integer NM = 48;
+  parameter [19:0] CL_MEMS = 20'h84108;
 
   `include "wm_shapes.vh"
   `include "wm_opcodes.vh"
   `include "wm_regmap.vh"
   `include "wm_cluster.vh"
 
-  localparam integer NUM_REQ = 5;
+  input clk;
+  input rst_n;
+
+  // requesters: 0 APB, 1+c WDR_REG of cluster c
+  input [NUM_REQ-1:0] rq_valid;
+  input [NUM_REQ-1:0] rq_write;
+  input [NUM_REQ*REG_ADDR_W-1:0] rq_addr;
+  input [NUM_REQ*REG_DATA_W-1:0] rq_wdata;
+  output [NUM_REQ-1:0] rq_grant;
+  output [REG_DATA_W-1:0] rs_rdata;
+  output rs_err;
+
+  // run control
+  output run_start;
+  output [NC-1:0] run_abort;
+  output [BUDGET_W-1:0] cfg_budget;
+  output [NM-1:0] cfg_run_sel;
+  output [NM*WEIGHT_W-1:0] cfg_weight;
+  input [NM*RES_W-1:0] sched_result;
+  input [NC-1:0] sched_busy;
+  input [NC-1:0] sched_done;
+  input sched_aborted;
+  input [NC-1:0] sched_done_evt;
+  input sched_fail_evt;
+  input sched_abort_evt;
+  input repair_ready;
+  input fuse_busy;
+  input [NC-1:0] cl_hold;
+
+  // program store
+  output ps_we;
+  output [PROG_ADDR_W-1:0] ps_waddr;
+  output [ELEM_W-1:0] ps_wdata;
+  output ps_rd;
+  output [PROG_ADDR_W-1:0] ps_raddr;
+  input [ELEM_W-1:0] ps_rdata;
+
+  // controllers
+  output [NC*CFG_W-1:0] ctrl_cfg;
+  output [NC*PAUSE_W-1:0] ctrl_pause;
+  output [NC*DIAG_N_W-1:0] ctrl_diag_start;
+  output [NC*STOP_AT_W-1:0] ctrl_stop_at;
+  output [NC-1:0] ctrl_fifo_pop;
+  output [NC-1:0] ctrl_readout_go;
+  output [NC*ROUT_COLLAR_W-1:0] ctrl_readout_collar;
+  output [NC*ROUT_WINDOW_W-1:0] ctrl_readout_window;
+  input [NC*STOP_AT_W-1:0] ctrl_diag_head;
+  input [NC-1:0] ctrl_diag_head_valid;
+  input [NC*MAX_MEMS-1:0] ctrl_diag_map;
+  input [NC*DIAG_COUNT_W-1:0] ctrl_diag_count;
+  input [NC-1:0] ctrl_diag_overflow;
+  input [NC-1:0] ctrl_diag_stopped;
+  input [NC-1:0] ctrl_diag_filled;
+  input [NC*DROP_W-1:0] ctrl_diag_dropped;
+  input [NC-1:0] ctrl_overflow_evt;
+  input [NC-1:0] ctrl_readout_busy;
+  input [NC*REG_DATA_W-1:0] ctrl_readout_data;
+  input [NC*CST_W-1:0] ctrl_state;
+  input [NC*ELEM_IDX_W-1:0] ctrl_element;
+  input [NC-1:0] ctrl_wrapper_abort;
+
+  output irq;
+
   localparam integer WEIGHT_WORDS = (NM * WEIGHT_W + 31) / 32;
   localparam integer SEL_WORDS = (NM + 31) / 32;
   localparam [IRQ_W-1:0] IRQ_DONE_MASK = (1 << NC) - 1;
@@ -83,14 +136,14 @@ module wm_regmap #(
       (1 << IRQ_FUSE_ERR_BIT) | (1 << IRQ_ABORT_BIT);
   localparam [31:0] BUILD_VALUE = (32'd1 << 16) | ((NM & 32'h7F) << 4) | (NC & 32'h7);
 
-  integer               i;
+  integer                  i;
 
   // Grant lowest requester
-  wire    [NUM_REQ-1:0] arb_grant_s;
-  reg                   acc_write_s;
-  reg     [        9:0] acc_addr_s;
-  reg     [       31:0] acc_wdata_s;
-  wire                  acc_valid_s;
+  wire    [   NUM_REQ-1:0] arb_grant_s;
+  reg                      acc_write_s;
+  reg     [REG_ADDR_W-1:0] acc_addr_s;
+  reg     [REG_DATA_W-1:0] acc_wdata_s;
+  wire                     acc_valid_s;
 
   assign arb_grant_s = rq_valid & (~rq_valid + 5'd1);
   assign acc_valid_s = |rq_valid;
@@ -102,8 +155,8 @@ module wm_regmap #(
     acc_wdata_s = 32'd0;
     for (i = 0; i < NUM_REQ; i = i + 1) begin
       acc_write_s = acc_write_s | (arb_grant_s[i] & rq_write[i]);
-      acc_addr_s  = acc_addr_s | ({10{arb_grant_s[i]}} & rq_addr[i*10+:10]);
-      acc_wdata_s = acc_wdata_s | ({32{arb_grant_s[i]}} & rq_wdata[i*32+:32]);
+      acc_addr_s  = acc_addr_s | ({10{arb_grant_s[i]}} & rq_addr[i*REG_ADDR_W+:REG_ADDR_W]);
+      acc_wdata_s = acc_wdata_s | ({32{arb_grant_s[i]}} & rq_wdata[i*REG_DATA_W+:REG_DATA_W]);
     end
   end
 
@@ -202,7 +255,8 @@ module wm_regmap #(
   wire [31:0] load_set_s = acc_wdata_s | {32{~rst_n}};
   wire [BUDGET_W-1:0] load_budget_s = (load_set_s[BUDGET_W-1:0] & BUDGET_RESET) |
       (load_clear_s[BUDGET_W-1:0] & ~BUDGET_RESET);
-  wire [15:0] load_pause_s = (load_set_s[15:0] & PAUSE_RESET) | (load_clear_s[15:0] & ~PAUSE_RESET);
+  wire [PAUSE_W-1:0] load_pause_s = (load_set_s[PAUSE_W-1:0] & PAUSE_RESET) |
+      (load_clear_s[PAUSE_W-1:0] & ~PAUSE_RESET);
   wire load_spare_unused = |{load_set_s, load_clear_s};
 
   // Track last refusal
@@ -313,10 +367,10 @@ module wm_regmap #(
 
   // Program store access
   assign ps_we        = acc_write_s & sel_prog_s & ~(|store_busy_s);
-  assign ps_waddr     = acc_glob_s[4:0];
+  assign ps_waddr     = acc_glob_s[PROG_ADDR_W-1:0];
   assign ps_wdata     = acc_wdata_s[ELEM_W-1:0];
   assign ps_rd        = acc_read_s & sel_prog_s;
-  assign ps_raddr     = acc_glob_s[4:0];
+  assign ps_raddr     = acc_glob_s[PROG_ADDR_W-1:0];
 
   // Controller blocks
   wire [4*32-1:0] ctrl_rdata_s;
@@ -332,10 +386,10 @@ module wm_regmap #(
         wire                 wr_readout_s = acc_write_s & acc_this_s & ctrl_diag_stopped[c] &
             ~ctrl_readout_busy[c] & (acc_creg_s == CREG_READOUT_CTRL);
         wire [CFG_W-1:0] cfg_s;
-        wire [15:0] pause_s;
-        wire [15:0] diag_start_s;
+        wire [PAUSE_W-1:0] pause_s;
+        wire [DIAG_N_W-1:0] diag_start_s;
         wire [STOP_AT_W-1:0] stop_at_s;
-        wire [5:0] readout_s;
+        wire [ROUT_W-1:0] readout_s;
         wire [CST_W-1:0] state_s;
         reg [31:0] rdata_s;
 
@@ -350,7 +404,7 @@ module wm_regmap #(
         );
 
         wm_regmap_field #(
-            .WIDTH(16)
+            .WIDTH(PAUSE_W)
         ) u_pause (
             .clk  (clk),
             .rst_n(rst_n),
@@ -360,12 +414,12 @@ module wm_regmap #(
         );
 
         wm_regmap_field #(
-            .WIDTH(16)
+            .WIDTH(DIAG_N_W)
         ) u_diag_start (
             .clk  (clk),
             .rst_n(rst_n),
             .en   (wr_ctrl_s & (acc_creg_s == CREG_DIAG_START)),
-            .d    (load_clear_s[15:0]),
+            .d    (load_clear_s[DIAG_N_W-1:0]),
             .q    (diag_start_s)
         );
 
@@ -380,21 +434,21 @@ module wm_regmap #(
         );
 
         wm_regmap_field #(
-            .WIDTH(6)
+            .WIDTH(ROUT_W)
         ) u_readout (
             .clk  (clk),
             .rst_n(rst_n),
             .en   (wr_readout_s),
-            .d    (load_clear_s[5:0]),
+            .d    (load_clear_s[ROUT_W-1:0]),
             .q    (readout_s)
         );
 
-        assign ctrl_cfg[c*16+:16] = cfg_s;
-        assign ctrl_pause[c*16+:16] = pause_s;
-        assign ctrl_diag_start[c*16+:16] = diag_start_s;
-        assign ctrl_stop_at[c*19+:19] = stop_at_s;
-        assign ctrl_readout_collar[c*4+:4] = readout_s[ROUT_WINDOW_LSB-1:ROUT_COLLAR_LSB];
-        assign ctrl_readout_window[c*2+:2] = readout_s[5:ROUT_WINDOW_LSB];
+        assign ctrl_cfg[c*CFG_W+:CFG_W] = cfg_s;
+        assign ctrl_pause[c*PAUSE_W+:PAUSE_W] = pause_s;
+        assign ctrl_diag_start[c*DIAG_N_W+:DIAG_N_W] = diag_start_s;
+        assign ctrl_stop_at[c*STOP_AT_W+:STOP_AT_W] = stop_at_s;
+        assign ctrl_readout_collar[c*ROUT_COLLAR_W+:ROUT_COLLAR_W] = readout_s[ROUT_WINDOW_LSB-1:ROUT_COLLAR_LSB];
+        assign ctrl_readout_window[c*ROUT_WINDOW_W+:ROUT_WINDOW_W] = readout_s[ROUT_W-1:ROUT_WINDOW_LSB];
         assign ctrl_readout_go[c] = wr_readout_s & acc_wdata_s[ROUT_GO_BIT];
         assign ctrl_fifo_pop[c] = acc_read_s & acc_this_s & (acc_creg_s == CREG_DIAG_MAP) &
             ctrl_diag_head_valid[c];
@@ -408,39 +462,40 @@ module wm_regmap #(
         assign held_sel_s[c] = (|cfg_run_sel[FIRST+:MEMS]) & cl_hold[c];
 
         // Show admission while the scheduler holds the controller between batches
-        assign state_s = (ctrl_state[c*3+:3] == CST_IDLE && sched_busy[c]) ?
-            CST_ADMIT : ctrl_state[c*3+:3];
+        assign state_s = (ctrl_state[c*CST_W+:CST_W] == CST_IDLE && sched_busy[c]) ?
+            CST_ADMIT : ctrl_state[c*CST_W+:CST_W];
 
         // Read controller registers
         always @(*) begin
           rdata_s = 32'd0;
           case (acc_creg_s)
             CREG_CFG: rdata_s[CFG_W-1:0] = cfg_s;
-            CREG_PAUSE: rdata_s[15:0] = pause_s;
-            CREG_DIAG_START: rdata_s[15:0] = diag_start_s;
+            CREG_PAUSE: rdata_s[PAUSE_W-1:0] = pause_s;
+            CREG_DIAG_START: rdata_s[DIAG_N_W-1:0] = diag_start_s;
             CREG_STOP_AT: rdata_s[STOP_AT_W-1:0] = stop_at_s;
             CREG_DIAG_HEAD: begin
-              rdata_s[STOP_AT_W-1:0]  = ctrl_diag_head[c*19+:19];
+              rdata_s[STOP_AT_W-1:0]  = ctrl_diag_head[c*STOP_AT_W+:STOP_AT_W];
               rdata_s[DIAG_VALID_BIT] = ctrl_diag_head_valid[c];
             end
-            CREG_DIAG_MAP: rdata_s[15:0] = ctrl_diag_map[c*16+:16] & {16{ctrl_diag_head_valid[c]}};
+            CREG_DIAG_MAP:
+            rdata_s[MAX_MEMS-1:0] = ctrl_diag_map[c*MAX_MEMS+:MAX_MEMS] & {MAX_MEMS{ctrl_diag_head_valid[c]}};
             CREG_DIAG_STATUS: begin
-              rdata_s[DSTAT_COUNT_LSB+:3]        = ctrl_diag_count[c*3+:3];
-              rdata_s[DSTAT_OVERFLOW_BIT]        = ctrl_diag_overflow[c];
-              rdata_s[DSTAT_STOPPED_BIT]         = ctrl_diag_stopped[c];
-              rdata_s[DSTAT_FILLED_BIT]          = ctrl_diag_filled[c];
-              rdata_s[DSTAT_DROPPED_LSB+:DROP_W] = ctrl_diag_dropped[c*16+:16];
+              rdata_s[DSTAT_COUNT_LSB+:DIAG_COUNT_W]        = ctrl_diag_count[c*DIAG_COUNT_W+:DIAG_COUNT_W];
+              rdata_s[DSTAT_OVERFLOW_BIT] = ctrl_diag_overflow[c];
+              rdata_s[DSTAT_STOPPED_BIT] = ctrl_diag_stopped[c];
+              rdata_s[DSTAT_FILLED_BIT] = ctrl_diag_filled[c];
+              rdata_s[DSTAT_DROPPED_LSB+:DROP_W] = ctrl_diag_dropped[c*DROP_W+:DROP_W];
             end
             CREG_READOUT_CTRL: begin
-              rdata_s[5:0]         = readout_s;
+              rdata_s[ROUT_W-1:0]  = readout_s;
               rdata_s[ROUT_GO_BIT] = ctrl_readout_busy[c];
             end
-            CREG_READOUT_DATA: rdata_s = ctrl_readout_data[c*32+:32];
+            CREG_READOUT_DATA: rdata_s = ctrl_readout_data[c*REG_DATA_W+:REG_DATA_W];
             CREG_CTRL_STATUS: begin
-              rdata_s[CSTAT_STATE_LSB+:CST_W]  = state_s;
-              rdata_s[CSTAT_ELEM_LSB+:5]       = ctrl_element[c*5+:5];
-              rdata_s[CSTAT_BUSY_BIT]          = sched_busy[c];
-              rdata_s[CSTAT_WRAPPER_ABORT_BIT] = ctrl_wrapper_abort[c];
+              rdata_s[CSTAT_STATE_LSB+:CST_W]     = state_s;
+              rdata_s[CSTAT_ELEM_LSB+:ELEM_IDX_W] = ctrl_element[c*ELEM_IDX_W+:ELEM_IDX_W];
+              rdata_s[CSTAT_BUSY_BIT]             = sched_busy[c];
+              rdata_s[CSTAT_WRAPPER_ABORT_BIT]    = ctrl_wrapper_abort[c];
             end
             default: rdata_s = 32'd0;
           endcase

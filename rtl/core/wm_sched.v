@@ -1,44 +1,68 @@
 // Power-budget scheduler
 
-module wm_sched #(
-    parameter integer        NC      = 4,
-    parameter integer        NM      = 48,
-    parameter         [19:0] CL_MEMS = 20'h84108
-) (
-    input clk,
-    input rst_n,
-
-    // run control
-    input            run_start,
-    input [  NC-1:0] run_abort,
-    input [  NC-1:0] cl_hold,
-    input [     9:0] cfg_budget,
-    input [  NM-1:0] cfg_run_sel,
-    input [NM*4-1:0] cfg_weight,
-
-    // controllers
-    input  [   NC-1:0] ctrl_busy,
-    input  [   NC-1:0] ctrl_batch_done,
-    input  [NC*16-1:0] ctrl_batch_fail,
-    input  [   NC-1:0] ctrl_batch_early,
-    input  [   NC-1:0] ctrl_list_stop,
-    output [   NC-1:0] ctrl_batch_start,
-    output [NC*16-1:0] ctrl_batch_mask,
-    output [   NC-1:0] ctrl_abort,
-
-    // status
-    output [NM*4-1:0] sched_result,
-    output [  NC-1:0] sched_busy,
-    output [  NC-1:0] sched_done,
-    output            sched_aborted,
-    output [  NC-1:0] sched_done_evt,
-    output            sched_fail_evt,
-    output            sched_abort_evt
+module wm_sched (
+    clk,
+    rst_n,
+    run_start,
+    run_abort,
+    cl_hold,
+    cfg_budget,
+    cfg_run_sel,
+    cfg_weight,
+    ctrl_busy,
+    ctrl_batch_done,
+    ctrl_batch_fail,
+    ctrl_batch_early,
+    ctrl_list_stop,
+    ctrl_batch_start,
+    ctrl_batch_mask,
+    ctrl_abort,
+    sched_result,
+    sched_busy,
+    sched_done,
+    sched_aborted,
+    sched_done_evt,
+    sched_fail_evt,
+    sched_abort_evt
 );
+
+  parameter integer NC = 4;
+  parameter integer NM = 48;
+  parameter [19:0] CL_MEMS = 20'h84108;
 
   `include "wm_shapes.vh"
   `include "wm_opcodes.vh"
   `include "wm_cluster.vh"
+
+  input clk;
+  input rst_n;
+
+  // run control
+  input run_start;
+  input [NC-1:0] run_abort;
+  input [NC-1:0] cl_hold;
+  input [BUDGET_W-1:0] cfg_budget;
+  input [NM-1:0] cfg_run_sel;
+  input [NM*WEIGHT_W-1:0] cfg_weight;
+
+  // controllers
+  input [NC-1:0] ctrl_busy;
+  input [NC-1:0] ctrl_batch_done;
+  input [NC*MAX_MEMS-1:0] ctrl_batch_fail;
+  input [NC-1:0] ctrl_batch_early;
+  input [NC-1:0] ctrl_list_stop;
+  output [NC-1:0] ctrl_batch_start;
+  output [NC*MAX_MEMS-1:0] ctrl_batch_mask;
+  output [NC-1:0] ctrl_abort;
+
+  // status
+  output [NM*RES_W-1:0] sched_result;
+  output [NC-1:0] sched_busy;
+  output [NC-1:0] sched_done;
+  output sched_aborted;
+  output [NC-1:0] sched_done_evt;
+  output sched_fail_evt;
+  output sched_abort_evt;
 
   localparam integer SLOT_W = 2;
   localparam integer BATCH_W = 8;

@@ -69,6 +69,8 @@ localparam integer ELEM_COUNT_W = 16;
 localparam integer ELEM_MAX_OPS = 6;
 localparam integer ELEM_IDX_W = 5;
 localparam integer OP_IDX_W = 3;
+localparam integer PAUSE_W = 16;
+localparam integer PAUSE_SHIFT_W = 4;
 
 // Program selection
 localparam integer ALGO_W = 6;
@@ -76,12 +78,15 @@ localparam integer ALGO_STORE_BIT = 5;
 localparam integer NUM_BUILTIN = 4;
 localparam integer PROG_WORDS = 24;
 localparam integer FETCH_ADDR_W = 6;
+localparam integer PROG_ADDR_W = 5;
 localparam [ALGO_W-1:0] ALGO_MATS_PLUS = 6'd0;
 localparam [ALGO_W-1:0] ALGO_MARCH_CM = 6'd1;
 localparam [ALGO_W-1:0] ALGO_MARCH_SS = 6'd2;
 localparam [ALGO_W-1:0] ALGO_MARCH_SSR = 6'd3;
 
 // Address orders and backgrounds
+localparam integer ORDER_W = 2;
+localparam integer BG_W = 2;
 localparam [1:0] ORDER_FAST_ROW = 2'd0;
 localparam [1:0] ORDER_FAST_COL = 2'd1;
 localparam [1:0] ORDER_COMPLEMENT = 2'd2;
@@ -128,6 +133,7 @@ localparam integer BUDGET_W = 10;
 localparam integer FIFO_DEPTH = 4;
 localparam integer DROP_W = 16;
 localparam integer DIAG_N_W = 16;
+localparam integer DIAG_COUNT_W = 3;
 
 // verilator lint_on UNUSEDSIGNAL
 // verilator lint_on UNUSEDPARAM

@@ -28,6 +28,9 @@ localparam integer REG_CTRL_STRIDE = 16;
 localparam integer NUM_WEIGHT_REGS = 8;
 localparam integer NUM_RESULT_REGS = 8;
 
+// Register requesters, APB first, then the WDR_REG of each cluster
+localparam integer NUM_REQ = 1 + MAX_CLUSTERS;
+
 // Controller register offsets inside a controller block
 localparam [3:0] CREG_CFG = 4'h0;
 localparam [3:0] CREG_PAUSE = 4'h1;
@@ -75,6 +78,7 @@ localparam integer CFG_BG_LSB = 8;
 localparam integer CFG_STOP_ON_FAIL_BIT = 10;
 localparam integer CFG_STOP_AT_EN_BIT = 11;
 localparam integer CFG_PAUSE_SHIFT_LSB = 12;
+localparam integer CFG_BASE_W = 16;
 localparam integer CFG_REPAIR_BIT = 16;
 localparam integer CFG_W = 17;
 
@@ -126,7 +130,10 @@ localparam integer DSTAT_DROPPED_LSB = 16;
 
 // READOUT_CTRL fields
 localparam integer ROUT_COLLAR_LSB = 0;
+localparam integer ROUT_COLLAR_W = 4;
 localparam integer ROUT_WINDOW_LSB = 4;
+localparam integer ROUT_WINDOW_W = 2;
+localparam integer ROUT_W = 6;
 localparam integer ROUT_GO_BIT = 8;
 
 // CTRL_STATUS fields
