@@ -394,14 +394,17 @@ module wm_regmap (
         reg [31:0] rdata_s;
 
         wm_regmap_field #(
-            .WIDTH(CFG_W)
+            .WIDTH(CFG_BASE_W)
         ) u_cfg (
             .clk  (clk),
             .rst_n(rst_n),
             .en   (wr_ctrl_s & (acc_creg_s == CREG_CFG)),
-            .d    (load_clear_s[CFG_W-1:0]),
-            .q    (cfg_s)
+            .d    (load_clear_s[CFG_BASE_W-1:0]),
+            .q    (cfg_s[CFG_BASE_W-1:0])
         );
+
+        // Read CFG.REPAIR as 0
+        assign cfg_s[CFG_W-1:CFG_BASE_W] = {(CFG_W - CFG_BASE_W) {1'b0}};
 
         wm_regmap_field #(
             .WIDTH(PAUSE_W)
