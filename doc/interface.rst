@@ -1872,3 +1872,10 @@ addresses, CFG.REPAIR reads 0 and ignores writes, STATUS.REPAIR_READY is set
 from the first cycle after reset, and ``func_rst_n`` follows the synchronized
 ``rst_n``. Its ports are those of the Full top less the APB, eFuse and repair
 ports.
+
+Lean is shipped in the two builds of the Full variant (`Build parameters`_). Its
+default build keeps the four clusters of the Full default, so the areas of the two
+variants differ only by the logic that Lean omits. The spare rows and columns of
+its S72 and T128 memories are left unused. A product whose memories have no spares
+sets its own cluster list through the same parameters. The reduced build has one
+memory per shape, as in Full.

@@ -81,6 +81,7 @@ module wm_mbist_core (
   parameter [19:0] CL_MEMS = 20'h84108;
   parameter [127:0] CL_STAGES = {32'hFFAA5500, 32'hFFAA5500, 32'h0000FA50, 32'h0000FA50};
   parameter [31:0] IDCODE = 32'h1574D001;
+  parameter integer FULL = 1;
 
   `include "wm_shapes.vh"
   `include "wm_opcodes.vh"
@@ -176,7 +177,7 @@ module wm_mbist_core (
 
   // Synchronize core reset
   wire srst_n;
-  reg  repair_ready_q;
+  wire repair_ready;
 
   wm_rst_sync u_rst_sync (
       .clk   (clk),
@@ -184,17 +185,29 @@ module wm_mbist_core (
       .srst_n(srst_n)
   );
 
-  // Release functional reset one cycle after the core, no fuse load yet
-  always @(posedge clk or negedge srst_n) begin
-    if (!srst_n) begin
-      repair_ready_q <= 1'b0;
-    end else begin
-      repair_ready_q <= 1'b1;
-    end
-  end
-
   assign core_rst_n = srst_n;
-  assign func_rst_n = repair_ready_q;
+
+  generate
+    if (FULL != 0) begin : g_repair_ready
+      reg repair_ready_q;
+
+      // Release functional reset one cycle after the core, no fuse load yet
+      always @(posedge clk or negedge srst_n) begin
+        if (!srst_n) begin
+          repair_ready_q <= 1'b0;
+        end else begin
+          repair_ready_q <= 1'b1;
+        end
+      end
+
+      assign repair_ready = repair_ready_q;
+      assign func_rst_n   = repair_ready_q;
+    end else begin : g_lean_ready
+      // Lean has no repair to wait for
+      assign repair_ready = 1'b1;
+      assign func_rst_n   = srst_n;
+    end
+  endgenerate
 
   // TAP and serial port network
   wire          tap_own_wir;
@@ -272,13 +285,26 @@ module wm_mbist_core (
   wire [        REG_DATA_W-1:0] rs_rdata;
   wire                          rs_err;
 
-  assign rq_valid[0]             = apb_rq_valid;
-  assign rq_write[0]             = apb_rq_write;
-  assign rq_addr[0+:REG_ADDR_W]  = apb_rq_addr;
-  assign rq_wdata[0+:REG_DATA_W] = apb_rq_wdata;
-  assign apb_rq_grant            = rq_grant[0];
-  assign apb_rs_rdata            = rs_rdata;
-  assign apb_rs_err              = rs_err;
+  generate
+    if (FULL != 0) begin : g_apb
+      assign rq_valid[0]             = apb_rq_valid;
+      assign rq_write[0]             = apb_rq_write;
+      assign rq_addr[0+:REG_ADDR_W]  = apb_rq_addr;
+      assign rq_wdata[0+:REG_DATA_W] = apb_rq_wdata;
+      assign apb_rq_grant            = rq_grant[0];
+      assign apb_rs_rdata            = rs_rdata;
+      assign apb_rs_err              = rs_err;
+    end else begin : g_no_apb
+      assign rq_valid[0]             = 1'b0;
+      assign rq_write[0]             = 1'b0;
+      assign rq_addr[0+:REG_ADDR_W]  = {REG_ADDR_W{1'b0}};
+      assign rq_wdata[0+:REG_DATA_W] = {REG_DATA_W{1'b0}};
+      assign apb_rq_grant            = 1'b0;
+      assign apb_rs_rdata            = {REG_DATA_W{1'b0}};
+      assign apb_rs_err              = 1'b0;
+      wire apb_unused = |{apb_rq_valid, apb_rq_write, apb_rq_addr, apb_rq_wdata, rq_grant[0]};
+    end
+  endgenerate
 
   // Run control and controller buses
   wire                                 run_start;
@@ -736,7 +762,8 @@ module wm_mbist_core (
   wm_regmap #(
       .NC     (NC),
       .NM     (NM),
-      .CL_MEMS(CL_MEMS)
+      .CL_MEMS(CL_MEMS),
+      .FULL   (FULL)
   ) u_regmap (
       .clk                 (clk),
       .rst_n               (srst_n),
@@ -759,7 +786,7 @@ module wm_mbist_core (
       .sched_done_evt      (sched_done_evt),
       .sched_fail_evt      (sched_fail_evt),
       .sched_abort_evt     (sched_abort_evt),
-      .repair_ready        (repair_ready_q),
+      .repair_ready        (repair_ready),
       .fuse_busy           (1'b0),
       .cl_hold             (cl_hold),
       .ps_we               (ps_we),

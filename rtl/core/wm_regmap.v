@@ -59,6 +59,7 @@ module wm_regmap (
   parameter integer NC = 4;
   parameter integer NM = 48;
   parameter [19:0] CL_MEMS = 20'h84108;
+  parameter integer FULL = 1;
 
   `include "wm_shapes.vh"
   `include "wm_opcodes.vh"
@@ -134,7 +135,10 @@ module wm_regmap (
   localparam [IRQ_W-1:0] IRQ_LIVE_MASK = IRQ_DONE_MASK | (1 << IRQ_FAIL_BIT) |
       (1 << IRQ_UNREPAIRABLE_BIT) | (1 << IRQ_OVERFLOW_BIT) | (1 << IRQ_FUSE_DONE_BIT) |
       (1 << IRQ_FUSE_ERR_BIT) | (1 << IRQ_ABORT_BIT);
-  localparam [31:0] BUILD_VALUE = (32'd1 << 16) | ((NM & 32'h7F) << 4) | (NC & 32'h7);
+  localparam [31:0] BUILD_VALUE = (((FULL != 0) ? 32'd1 : 32'd0) << BUILD_FULL_BIT) |
+      ((NM & 32'h7F) << BUILD_MEMS_LSB) | (NC & 32'h7);
+  localparam [NUM_REQ-1:0] REQ_LIVE = (FULL != 0) ? {NUM_REQ{1'b1}} : {{(NUM_REQ - 1) {1'b1}}, 1'b0};
+  localparam integer CFG_STORED_W = CFG_BASE_W;
 
   integer                  i;
 
@@ -144,9 +148,10 @@ module wm_regmap (
   reg     [REG_ADDR_W-1:0] acc_addr_s;
   reg     [REG_DATA_W-1:0] acc_wdata_s;
   wire                     acc_valid_s;
+  wire    [   NUM_REQ-1:0] req_valid_s = rq_valid & REQ_LIVE;
 
-  assign arb_grant_s = rq_valid & (~rq_valid + 5'd1);
-  assign acc_valid_s = |rq_valid;
+  assign arb_grant_s = req_valid_s & (~req_valid_s + 5'd1);
+  assign acc_valid_s = |req_valid_s;
   assign rq_grant    = arb_grant_s;
 
   always @(*) begin
@@ -394,17 +399,19 @@ module wm_regmap (
         reg [31:0] rdata_s;
 
         wm_regmap_field #(
-            .WIDTH(CFG_BASE_W)
+            .WIDTH(CFG_STORED_W)
         ) u_cfg (
             .clk  (clk),
             .rst_n(rst_n),
             .en   (wr_ctrl_s & (acc_creg_s == CREG_CFG)),
-            .d    (load_clear_s[CFG_BASE_W-1:0]),
-            .q    (cfg_s[CFG_BASE_W-1:0])
+            .d    (load_clear_s[CFG_STORED_W-1:0]),
+            .q    (cfg_s[CFG_STORED_W-1:0])
         );
 
         // Read CFG.REPAIR as 0
-        assign cfg_s[CFG_W-1:CFG_BASE_W] = {(CFG_W - CFG_BASE_W) {1'b0}};
+        if (CFG_STORED_W < CFG_W) begin : g_cfg_pad
+          assign cfg_s[CFG_W-1:CFG_STORED_W] = {(CFG_W - CFG_STORED_W) {1'b0}};
+        end
 
         wm_regmap_field #(
             .WIDTH(PAUSE_W)

@@ -1,0 +1,243 @@
+// MBIST Lean top
+
+module wm_mbist_lean (
+    clk,
+    rst_n,
+    func_rst_n,
+    tck,
+    trst_n,
+    tms,
+    tdi,
+    tdo,
+    tdo_en,
+    wsp_wrstn,
+    wsp_selectwir,
+    wsp_shiftwr,
+    wsp_capturewr,
+    wsp_updatewr,
+    wsp_transferdr,
+    wsp_wsi,
+    wsp_wso,
+    irq,
+    test_active,
+    f72_me,
+    f72_we,
+    f72_addr,
+    f72_wdata,
+    f72_rdata,
+    f72_sec,
+    f72_ded,
+    m72_me,
+    m72_cken,
+    m72_we,
+    m72_addr,
+    m72_din,
+    m72_dout,
+    f128_re,
+    f128_raddr,
+    f128_rdata,
+    f128_we,
+    f128_waddr,
+    f128_wdata,
+    m128_re,
+    m128_rcken,
+    m128_raddr,
+    m128_dout,
+    m128_we,
+    m128_wcken,
+    m128_waddr,
+    m128_din,
+    f32_me,
+    f32_we,
+    f32_addr,
+    f32_wdata,
+    f32_rdata,
+    m32_me,
+    m32_cken,
+    m32_we,
+    m32_addr,
+    m32_din,
+    m32_dout
+);
+
+  `include "wm_shapes.vh"
+  `include "wm_opcodes.vh"
+  `include "wm_regmap.vh"
+  `include "wm_cluster.vh"
+
+  parameter integer NUM_CLUSTERS = 4;
+  parameter [7:0] CL_SHAPE = 8'h90;
+  parameter [19:0] CL_MEMS = 20'h84108;
+  parameter [127:0] CL_STAGES = {32'hFFAA5500, 32'hFFAA5500, 32'h0000FA50, 32'h0000FA50};
+  parameter [31:0] IDCODE = TAP_IDCODE_LEAN;
+
+  localparam integer NC = NUM_CLUSTERS;
+  localparam integer NM = wm_cl_total(CL_MEMS, NUM_CLUSTERS);
+  localparam integer N72 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_S72);
+  localparam integer N128 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_T128);
+  localparam integer N32 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_S32);
+
+  // Clocks, resets and access
+  input clk;
+  input rst_n;
+  output func_rst_n;
+  input tck;
+  input trst_n;
+  input tms;
+  input tdi;
+  output tdo;
+  output tdo_en;
+  input [NC-1:0] wsp_wrstn;
+  input [NC-1:0] wsp_selectwir;
+  input [NC-1:0] wsp_shiftwr;
+  input [NC-1:0] wsp_capturewr;
+  input [NC-1:0] wsp_updatewr;
+  input [NC-1:0] wsp_transferdr;
+  input [NC-1:0] wsp_wsi;
+  output [NC-1:0] wsp_wso;
+  output irq;
+  output [NM-1:0] test_active;
+
+  // S72 group
+  input [N72-1:0] f72_me;
+  input [N72-1:0] f72_we;
+  input [N72*S72_AW-1:0] f72_addr;
+  input [N72*S72_FDW-1:0] f72_wdata;
+  output [N72*S72_FDW-1:0] f72_rdata;
+  output [N72-1:0] f72_sec;
+  output [N72-1:0] f72_ded;
+  output [N72-1:0] m72_me;
+  output [N72-1:0] m72_cken;
+  output [N72-1:0] m72_we;
+  output [N72*S72_AW-1:0] m72_addr;
+  output [N72*S72_DW-1:0] m72_din;
+  input [N72*S72_DW-1:0] m72_dout;
+
+  // T128 group
+  input [N128-1:0] f128_re;
+  input [N128*T128_AW-1:0] f128_raddr;
+  output [N128*T128_DW-1:0] f128_rdata;
+  input [N128-1:0] f128_we;
+  input [N128*T128_AW-1:0] f128_waddr;
+  input [N128*T128_DW-1:0] f128_wdata;
+  output [N128-1:0] m128_re;
+  output [N128-1:0] m128_rcken;
+  output [N128*T128_AW-1:0] m128_raddr;
+  input [N128*T128_DW-1:0] m128_dout;
+  output [N128-1:0] m128_we;
+  output [N128-1:0] m128_wcken;
+  output [N128*T128_AW-1:0] m128_waddr;
+  output [N128*T128_DW-1:0] m128_din;
+
+  // S32 group
+  input [N32-1:0] f32_me;
+  input [N32-1:0] f32_we;
+  input [N32*S32_AW-1:0] f32_addr;
+  input [N32*S32_DW-1:0] f32_wdata;
+  output [N32*S32_DW-1:0] f32_rdata;
+  output [N32-1:0] m32_me;
+  output [N32-1:0] m32_cken;
+  output [N32-1:0] m32_we;
+  output [N32*S32_AW-1:0] m32_addr;
+  output [N32*S32_DW-1:0] m32_din;
+  input [N32*S32_DW-1:0] m32_dout;
+
+  // Core outputs with no Lean port
+  wire                                       core_rst_n_unused;
+  wire                                       apb_rq_grant_unused;
+  wire [                     REG_DATA_W-1:0] apb_rs_rdata_unused;
+  wire                                       apb_rs_err_unused;
+  wire [             N72*S72_SPARE_ROWS-1:0] m72_rr_valid_unused;
+  wire [   N72*S72_SPARE_ROWS*S72_ROW_W-1:0] m72_rr_addr_unused;
+  wire [             N72*S72_SPARE_COLS-1:0] m72_cr_valid_unused;
+  wire [    N72*S72_SPARE_COLS*IO_IDX_W-1:0] m72_cr_io_unused;
+  wire [           N128*T128_SPARE_ROWS-1:0] m128_rr_valid_unused;
+  wire [N128*T128_SPARE_ROWS*T128_ROW_W-1:0] m128_rr_addr_unused;
+  wire [           N128*T128_SPARE_COLS-1:0] m128_cr_valid_unused;
+  wire [  N128*T128_SPARE_COLS*IO_IDX_W-1:0] m128_cr_io_unused;
+
+  // Core without APB and repair
+  wm_mbist_core #(
+      .NUM_CLUSTERS(NUM_CLUSTERS),
+      .CL_SHAPE    (CL_SHAPE),
+      .CL_MEMS     (CL_MEMS),
+      .CL_STAGES   (CL_STAGES),
+      .IDCODE      (IDCODE),
+      .FULL        (0)
+  ) u_core (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .core_rst_n    (core_rst_n_unused),
+      .func_rst_n    (func_rst_n),
+      .tck           (tck),
+      .trst_n        (trst_n),
+      .tms           (tms),
+      .tdi           (tdi),
+      .tdo           (tdo),
+      .tdo_en        (tdo_en),
+      .wsp_wrstn     (wsp_wrstn),
+      .wsp_selectwir (wsp_selectwir),
+      .wsp_shiftwr   (wsp_shiftwr),
+      .wsp_capturewr (wsp_capturewr),
+      .wsp_updatewr  (wsp_updatewr),
+      .wsp_transferdr(wsp_transferdr),
+      .wsp_wsi       (wsp_wsi),
+      .wsp_wso       (wsp_wso),
+      .apb_rq_valid  (1'b0),
+      .apb_rq_write  (1'b0),
+      .apb_rq_addr   ({REG_ADDR_W{1'b0}}),
+      .apb_rq_wdata  ({REG_DATA_W{1'b0}}),
+      .apb_rq_grant  (apb_rq_grant_unused),
+      .apb_rs_rdata  (apb_rs_rdata_unused),
+      .apb_rs_err    (apb_rs_err_unused),
+      .irq           (irq),
+      .test_active   (test_active),
+      .f72_me        (f72_me),
+      .f72_we        (f72_we),
+      .f72_addr      (f72_addr),
+      .f72_wdata     (f72_wdata),
+      .f72_rdata     (f72_rdata),
+      .f72_sec       (f72_sec),
+      .f72_ded       (f72_ded),
+      .m72_me        (m72_me),
+      .m72_cken      (m72_cken),
+      .m72_we        (m72_we),
+      .m72_addr      (m72_addr),
+      .m72_din       (m72_din),
+      .m72_dout      (m72_dout),
+      .m72_rr_valid  (m72_rr_valid_unused),
+      .m72_rr_addr   (m72_rr_addr_unused),
+      .m72_cr_valid  (m72_cr_valid_unused),
+      .m72_cr_io     (m72_cr_io_unused),
+      .f128_re       (f128_re),
+      .f128_raddr    (f128_raddr),
+      .f128_rdata    (f128_rdata),
+      .f128_we       (f128_we),
+      .f128_waddr    (f128_waddr),
+      .f128_wdata    (f128_wdata),
+      .m128_re       (m128_re),
+      .m128_rcken    (m128_rcken),
+      .m128_raddr    (m128_raddr),
+      .m128_dout     (m128_dout),
+      .m128_we       (m128_we),
+      .m128_wcken    (m128_wcken),
+      .m128_waddr    (m128_waddr),
+      .m128_din      (m128_din),
+      .m128_rr_valid (m128_rr_valid_unused),
+      .m128_rr_addr  (m128_rr_addr_unused),
+      .m128_cr_valid (m128_cr_valid_unused),
+      .m128_cr_io    (m128_cr_io_unused),
+      .f32_me        (f32_me),
+      .f32_we        (f32_we),
+      .f32_addr      (f32_addr),
+      .f32_wdata     (f32_wdata),
+      .f32_rdata     (f32_rdata),
+      .m32_me        (m32_me),
+      .m32_cken      (m32_cken),
+      .m32_we        (m32_we),
+      .m32_addr      (m32_addr),
+      .m32_din       (m32_din),
+      .m32_dout      (m32_dout)
+  );
+
+endmodule
