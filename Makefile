@@ -6,7 +6,7 @@ SHELL := /bin/bash
 .SUFFIXES:
 
 PYTHON ?= python3
-BUILDS := default reduced
+BUILDS := full_default full_reduced lean_default lean_reduced
 
 RTL_FORMAT_FILES = $(sort $(shell find rtl -name '*.v' -o -name '*.vh'))
 VERIBLE_FORMAT := verible-verilog-format --flagfile=.verible-format
@@ -55,6 +55,10 @@ $(BUILDS:%=elab-%): elab-%:
 build/sim_%/Vtb: FORCE
 	verilator $(SIM_OPTIONS) $(if $(filter reduced,$*),-DWM_BUILD_REDUCED) \
 		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/full_$*.f -f dv/tb/tb.f
+
+build/simlean_%/Vtb: FORCE
+	verilator $(SIM_OPTIONS) -DWM_LEAN $(if $(filter reduced,$*),-DWM_BUILD_REDUCED) \
+		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/lean_$*.f -f dv/tb/tb.f
 
 build/unit_%/Vtb: FORCE
 	verilator $(SIM_OPTIONS) --top-module tb_$* --Mdir $(@D) -o Vtb -f dv/unit/$*/tb.f

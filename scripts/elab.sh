@@ -1,12 +1,21 @@
 #!/usr/bin/env bash
-# Elaboration check of one shipped build
+# Elaboration check of one shipped build of one variant
 set -euo pipefail
 export TMPDIR=/tmp
 
-build=${1:?usage: elab.sh BUILD}
-top=wm_mbist_full
-filelist=rtl/full_$build.f
-params=rtl/full_$build.params
+build=${1:?usage: elab.sh VARIANT_BUILD, for example full_default or lean_reduced}
+variant=${build%%_*}
+size=${build#*_}
+case $variant in
+  full | lean) ;;
+  *)
+    echo "elab $build: unknown variant $variant" >&2
+    exit 1
+    ;;
+esac
+top=wm_mbist_$variant
+filelist=rtl/$build.f
+params=rtl/$build.params
 out=build/elab/$build
 
 [[ -f $filelist ]] || { echo "elab $build: missing $filelist" >&2; exit 1; }
@@ -15,7 +24,7 @@ mkdir -p "$out"
 
 # Read parameter overrides
 overrides=""
-if [[ $build != default ]]; then
+if [[ $size != default ]]; then
   [[ -f $params ]] || { echo "elab $build: missing $params" >&2; exit 1; }
   while IFS= read -r line || [[ -n $line ]]; do
     [[ $line =~ ^[[:space:]]*(#|//|$) ]] && continue

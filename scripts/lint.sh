@@ -1,11 +1,20 @@
 #!/usr/bin/env bash
-# Lint one shipped build
+# Lint one shipped build of one variant
 set -euo pipefail
 
-build=${1:?usage: lint.sh BUILD}
-top=wm_mbist_full
-filelist=rtl/full_$build.f
-params=rtl/full_$build.params
+build=${1:?usage: lint.sh VARIANT_BUILD, for example full_default or lean_reduced}
+variant=${build%%_*}
+size=${build#*_}
+case $variant in
+  full | lean) ;;
+  *)
+    echo "lint $build: unknown variant $variant" >&2
+    exit 1
+    ;;
+esac
+top=wm_mbist_$variant
+filelist=rtl/$build.f
+params=rtl/$build.params
 waivers=rtl/lint_waivers.vlt
 
 for file in "$filelist" "$waivers"; do
@@ -14,7 +23,7 @@ done
 
 # Read parameter overrides
 overrides=()
-if [[ $build != default ]]; then
+if [[ $size != default ]]; then
   [[ -f $params ]] || { echo "lint $build: missing $params" >&2; exit 1; }
   while IFS= read -r line || [[ -n $line ]]; do
     [[ $line =~ ^[[:space:]]*(#|//|$) ]] && continue

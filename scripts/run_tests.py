@@ -16,7 +16,7 @@ KINDS = ("py", "sim", "cmd")
 DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 1800
 NAME_PATTERN = re.compile(r"^[A-Za-z0-9_.-]+$")
-BINARY_PATTERN = re.compile(r"(?:^|[\s;&|(])(?:\./)?(build/(?:sim|unit)_[A-Za-z0-9_]+/Vtb)(?=$|[\s;&|)])")
+BINARY_PATTERN = re.compile(r"(?:^|[\s;&|(])(?:\./)?(build/(?:sim|simlean|unit)_[A-Za-z0-9_]+/Vtb)(?=$|[\s;&|)])")
 SIM_RUN_PLUSARGS = ("+verilator+rand+reset+2", "+verilator+seed+")
 
 

@@ -73,12 +73,12 @@ make lint test elab mutants
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds, Verible format check |
+| `make lint` | Verilator `-Wall` and slang on both builds of both variants, Verible format check |
 | `make test` | every line of `dv/tests/list.txt`, closing with passed and failed counts |
-| `make elab` | Yosys reads both builds and fails on a latch, loop, undriven or multiply driven net |
+| `make elab` | Yosys reads both builds of both variants and fails on a latch, loop, undriven or multiply driven net |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each on a copy |
 | `make detect` | detection of the strongest algorithm per shape by the reference model |
-| `make synth` | area per unit and per collar, and static timing at the slow corner |
+| `make synth` | area per unit and per collar, and static timing at the slow corner, for the Full and Lean default builds |
 
 ## Measured results
 
@@ -171,7 +171,7 @@ Each line gives an open point and its reason.
 
 | folder | contents |
 |---|---|
-| `rtl/` | RTL, one module per file, include files in `rtl/include`, file lists `full_default.f` and `full_reduced.f` |
+| `rtl/` | RTL, one module per file, include files in `rtl/include`, file lists `full_default.f`, `full_reduced.f`, `lean_default.f` and `lean_reduced.f` |
 | `dv/` | reference model, testbench, bound checkers, unit testbench, OpenOCD test, generated cases |
 | `doc/` | specification, test plan, design review |
 | `syn/` | synthesis, area report and SDC |
