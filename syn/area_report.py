@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Area report of the Full default build"""
+"""Area report of the default build of one variant"""
 
 import argparse
 import json
@@ -131,7 +131,7 @@ def read_timing(path):
     return rows, findings
 
 
-def report(modules, design_area, top, timing_path):
+def report(modules, design_area, top, timing_path, variant):
     unit_area, unit_count, unit_parts, other_area, collar_area = walk(modules, top)
     total = sum(unit_area.values()) + sum(other_area.values())
     if abs(total - design_area) > 0.01:
@@ -171,6 +171,13 @@ def report(modules, design_area, top, timing_path):
             line += f", SECDED {secded / count:.2f} um2 each = {secded:.2f} um2"
         print(line)
 
+    if variant == "lean":
+        # The allowances and the area target are set for the Full variant only.
+        print("summary: ------------------------------------------------------------")
+        print(f"summary: Lean default build, total standard-cell area {total:.2f} um2,"
+              " no target")
+        return report_timing(timing_path)
+
     # Allowance table
     print("area: against the allowance table, um2")
     width = max(len(label) for label, _, _ in ALLOWANCES)
@@ -204,6 +211,10 @@ def report(modules, design_area, top, timing_path):
         print(f"summary: not built yet, so not in the total: {'; '.join(missing)}")
         print(f"summary: projected with those at their allowance {projected:.2f} um2:"
               f" {projected_verdict}")
+    return report_timing(timing_path)
+
+
+def report_timing(timing_path):
     rows, findings = read_timing(timing_path)
     for clock, delay, slack, start, end in rows:
         check = "setup" if delay == "max" else "hold"
@@ -225,9 +236,10 @@ def main():
     parser.add_argument("stat", help="Yosys stat -json -liberty output")
     parser.add_argument("timing", help="worst paths written by sta.tcl")
     parser.add_argument("--top", default="wm_mbist_full")
+    parser.add_argument("--variant", choices=("full", "lean"), default="full")
     args = parser.parse_args()
     modules, design_area = load_modules(args.stat, args.top)
-    return report(modules, design_area, args.top, args.timing)
+    return report(modules, design_area, args.top, args.timing, args.variant)
 
 
 if __name__ == "__main__":

@@ -1,4 +1,4 @@
-# Full default synthesis on ASAP7
+# Default-build synthesis on ASAP7
 
 yosys -import
 

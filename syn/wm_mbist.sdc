@@ -21,18 +21,24 @@ set clk_functional_outputs [get_ports {
 set macro_read_data [get_ports {m72_dout* m128_dout* m32_dout*}]
 set macro_controls [get_ports {
   m72_me* m72_cken* m72_we* m72_addr* m72_din*
-  m72_rr_valid* m72_rr_addr* m72_cr_valid* m72_cr_io*
   m128_re* m128_rcken* m128_raddr* m128_we* m128_wcken* m128_waddr* m128_din*
-  m128_rr_valid* m128_rr_addr* m128_cr_valid* m128_cr_io*
   m32_me* m32_cken* m32_we* m32_addr* m32_din*
 }]
-set clk_soc_inputs [get_ports {
+set clk_soc_outputs [get_ports {irq test_active* func_rst_n}]
+
+# APB, eFuse and repair ports exist in the Full top only. Lean leaves these
+# groups empty, and a Full port that no group reaches is still caught by the
+# unconstrained endpoint check.
+set repair_ports [get_ports -quiet {
+  m72_rr_valid* m72_rr_addr* m72_cr_valid* m72_cr_io*
+  m128_rr_valid* m128_rr_addr* m128_cr_valid* m128_cr_io*
+}]
+set full_soc_inputs [get_ports -quiet {
   paddr* psel penable pwrite pwdata* pstrb* pprot*
   efuse_rdata* efuse_ready efuse_busy
 }]
-set clk_soc_outputs [get_ports {
-  prdata* pready pslverr irq test_active* func_rst_n
-  efuse_rd efuse_addr* efuse_pgm efuse_bit*
+set full_soc_outputs [get_ports -quiet {
+  prdata* pready pslverr efuse_rd efuse_addr* efuse_pgm efuse_bit*
 }]
 set tck_inputs [get_ports {
   tms tdi wsp_selectwir* wsp_shiftwr* wsp_capturewr* wsp_updatewr*
@@ -51,10 +57,16 @@ set_input_delay -clock clk -max 900 $clk_functional_inputs
 set_input_delay -clock clk -min 100 $clk_functional_inputs
 set_output_delay -clock clk -max 900 $clk_functional_outputs
 set_output_delay -clock clk -min 0 $clk_functional_outputs
-set_input_delay -clock clk -max 900 $clk_soc_inputs
-set_input_delay -clock clk -min 100 $clk_soc_inputs
 set_output_delay -clock clk -max 900 $clk_soc_outputs
 set_output_delay -clock clk -min 0 $clk_soc_outputs
+if {[llength $full_soc_inputs] > 0} {
+  set_input_delay -clock clk -max 900 $full_soc_inputs
+  set_input_delay -clock clk -min 100 $full_soc_inputs
+}
+if {[llength $full_soc_outputs] > 0} {
+  set_output_delay -clock clk -max 900 $full_soc_outputs
+  set_output_delay -clock clk -min 0 $full_soc_outputs
+}
 
 # Macro ports, from the fakeram7 clock-to-output of 218 ps and its setup and
 # hold of 50 ps, with 100 ps added for wiring and clock skew at the macro
@@ -62,6 +74,10 @@ set_input_delay -clock clk -max 220 $macro_read_data
 set_input_delay -clock clk -min 100 $macro_read_data
 set_output_delay -clock clk -max 150 $macro_controls
 set_output_delay -clock clk -min -50 $macro_controls
+if {[llength $repair_ports] > 0} {
+  set_output_delay -clock clk -max 150 $repair_ports
+  set_output_delay -clock clk -min -50 $repair_ports
+}
 
 # Test access in the tck domain
 set_input_delay -clock tck -max 4000 $tck_inputs
