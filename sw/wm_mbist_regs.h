@@ -20,6 +20,17 @@
 #define WM_RESULT_OFFSET(n)     (0x060u + 4u * (uint32_t)(n))
 #define WM_PROG_OFFSET(n)       (0x080u + 4u * (uint32_t)(n))
 
+/*
+ * Repair and fuse registers exist in the Full variant only (BUILD.FULL set).
+ * In Lean they answer as unmapped addresses, CFG.REPAIR reads 0 and ignores
+ * writes, and the UNREPAIRABLE, FUSE_DONE and FUSE_ERR interrupts stay clear.
+ */
+#define WM_FUSE_CTRL_OFFSET     0x028u
+#define WM_FUSE_STATUS_OFFSET   0x02Cu
+#define WM_REPAIR_SEL_OFFSET    0x030u
+#define WM_REPAIR_DATA0_OFFSET  0x034u
+#define WM_REPAIR_DATA1_OFFSET  0x038u
+
 #define WM_NUM_WEIGHT_REGS      8u
 #define WM_NUM_RESULT_REGS      8u
 #define WM_NUM_PROG_REGS        24u
@@ -36,9 +47,14 @@
 #define WM_READOUT_CTRL_OFFSET(c) (WM_CTRL_BASE(c) + 0x1Cu)
 #define WM_READOUT_DATA_OFFSET(c) (WM_CTRL_BASE(c) + 0x20u)
 #define WM_CTRL_STATUS_OFFSET(c)  (WM_CTRL_BASE(c) + 0x24u)
+#define WM_REPAIR_STATUS_OFFSET(c) (WM_CTRL_BASE(c) + 0x28u) /* Full only */
 
 #define WM_MAX_CLUSTERS         4u
 #define WM_MAX_MEMS             64u
+
+/* TAP IDCODE of each variant */
+#define WM_IDCODE_FULL          0x1574D001u
+#define WM_IDCODE_LEAN          0x1574E001u
 
 /* Reset values */
 #define WM_ID_VALUE             0x574D0100u
@@ -61,6 +77,10 @@
 #define WM_READOUT_CTRL_RESET   0x00000000u
 #define WM_READOUT_DATA_RESET   0x00000000u
 #define WM_CTRL_STATUS_RESET    0x00000000u
+#define WM_FUSE_STATUS_RESET    0x00000000u
+#define WM_REPAIR_SEL_RESET     0x00000000u
+#define WM_REPAIR_DATA_RESET    0x00000000u
+#define WM_REPAIR_STATUS_RESET  0x00000000u
 
 /* BUILD fields */
 #define WM_BUILD_NUM_CLUSTERS_SHIFT 0u
@@ -126,6 +146,8 @@
 #define WM_RESULT_ABORTED       5u
 #define WM_RESULT_QUEUED        6u
 #define WM_RESULT_TESTING       7u
+#define WM_RESULT_FAIL_NOT_REPRODUCED 10u
+#define WM_RESULT_NOT_REPRODUCED 0x8u
 
 /* PROG element fields */
 #define WM_PROG_MASK            0x000FFFFFu
@@ -150,6 +172,7 @@
 #define WM_CFG_STOP_AT_EN       0x00000800u
 #define WM_CFG_PAUSE_SHIFT_SHIFT 12u
 #define WM_CFG_PAUSE_SHIFT_MASK 0x0000F000u
+#define WM_CFG_REPAIR           0x00010000u /* Full only */
 
 /* CFG.ALGO values */
 #define WM_ALGO_MATS_PLUS       0u
@@ -217,5 +240,48 @@
 #define WM_STATE_PAUSE          4u
 #define WM_STATE_DRAIN          5u
 #define WM_STATE_STOPPED        6u
+#define WM_STATE_REPAIR         7u
+
+/* FUSE_CTRL and FUSE_STATUS fields */
+#define WM_FUSE_CTRL_PROGRAM    0x00000001u
+#define WM_FSTAT_USED_SHIFT     0u
+#define WM_FSTAT_USED_MASK      0x00000FFFu
+#define WM_FSTAT_NO_ROOM        0x00010000u
+#define WM_FSTAT_VERIFY_ERR     0x00020000u
+#define WM_FSTAT_BAD_INDEX      0x00040000u
+#define WM_FSTAT_SKIPPED        0x00080000u
+
+/* REPAIR_SEL fields */
+#define WM_RSEL_MEM_SHIFT       0u
+#define WM_RSEL_MEM_MASK        0x0000003Fu
+#define WM_RSEL_GO              0x00000100u
+
+/* REPAIR_DATA0 and REPAIR_DATA1 spare fields, spare k of the register */
+#define WM_RDATA_SHIFT(k)       (16u * (uint32_t)(k))
+#define WM_RDATA_ADDR_MASK      0x01FFu
+#define WM_RDATA_VALID          0x1000u
+#define WM_RDATA_PENDING        0x2000u
+#define WM_RDATA_TEST           0x4000u
+
+/* REPAIR_STATUS fields */
+#define WM_RSTAT_MEM_SHIFT      0u
+#define WM_RSTAT_MEM_MASK       0x0000000Fu
+#define WM_RSTAT_OUTCOME_SHIFT  4u
+#define WM_RSTAT_OUTCOME_MASK   0x00000070u
+#define WM_RSTAT_NEW_SHIFT      8u
+#define WM_RSTAT_NEW_MASK       0x00000F00u
+#define WM_RSTAT_BAD_SHIFT      12u
+#define WM_RSTAT_BAD_MASK       0x0000F000u
+#define WM_RSTAT_SUPERSEDED_SHIFT 16u
+#define WM_RSTAT_SUPERSEDED_MASK 0x000F0000u
+
+/* REPAIR_STATUS.OUTCOME values */
+#define WM_OUTCOME_NONE         0u
+#define WM_OUTCOME_REPAIRED     1u
+#define WM_OUTCOME_OVERFLOW     2u
+#define WM_OUTCOME_NO_COVER     3u
+#define WM_OUTCOME_VERIFY_FAIL  4u
+#define WM_OUTCOME_NOT_REPRODUCED 5u
+#define WM_OUTCOME_ABORTED      6u
 
 #endif /* WM_MBIST_REGS_H */
