@@ -6,7 +6,7 @@ SHELL := /bin/bash
 .SUFFIXES:
 
 PYTHON ?= python3
-BUILDS := default reduced
+BUILDS := full_default full_reduced lean_default lean_reduced
 
 RTL_FORMAT_FILES = $(sort $(shell find rtl -name '*.v' -o -name '*.vh'))
 VERIBLE_FORMAT := verible-verilog-format --flagfile=.verible-format
