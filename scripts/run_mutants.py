@@ -7,16 +7,19 @@ import os
 import shutil
 import sys
 import threading
+import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_tests  # noqa: E402
 
 COLUMNS = ("id", "unit", "file", "line", "old", "new", "operator", "class", "test")
 CLASSES = ("control", "datapath")
+PROOF_TIMEOUT = 3600
 NO_TEST = "-"
 
-# Compile mutant copies without C++ optimization, which halves their build time
-MUTANT_MAKE_ARGS = ("SIM_CFLAGS=-O0",)
+# Compile mutant copies with the flags of the test builds, so that every file the
+# mutant leaves alone comes from the compiler cache
+MUTANT_MAKE_ARGS = ()
 
 
 class TableError(Exception):
@@ -113,6 +116,7 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=run_tests.default_jobs())
     parser.add_argument("--table", default="dv/mutants/table.tsv")
     parser.add_argument("--waived", default="dv/mutants/waived.txt")
+    parser.add_argument("--equivalent", default="dv/mutants/equivalent.txt")
     parser.add_argument("--list", default="dv/tests/list.txt")
     parser.add_argument("--known", default="dv/tests/known_failing.txt")
     parser.add_argument("--work", default="build/mutants")
@@ -126,6 +130,7 @@ def main():
     try:
         rows = parse_table(args.table)
         waived = parse_waived(args.waived)
+        equivalent = parse_waived(args.equivalent)
         tests = {test.name: test for test in run_tests.parse_list(args.list)}
         known = run_tests.parse_known(args.known, list(tests.values()))
     except (TableError, run_tests.ListError) as error:
@@ -173,7 +178,8 @@ def main():
             status[row["id"]], reason[row["id"]] = "ERROR", "test fails unmodified"
 
     done = 0
-    print_lock = threading.Lock()
+    print_lock = run_tests.PRINT_LOCK
+    compile_jobs = run_tests.build_jobs(os.cpu_count() or 1, min(args.jobs, len(to_run)))
 
     def work_on(row):
         nonlocal done
@@ -183,9 +189,22 @@ def main():
         problem = apply_mutant(copy_root, row)
         if problem:
             result, why, seconds = "GONE", problem, 0.0
+        elif mutant_id in equivalent:
+            # Prove it equivalent instead of running its test
+            log = os.path.join(copy_root, "build", "logs", "equivalence.log")
+            command = [sys.executable, os.path.join(root, "scripts", "prove_equivalent.py"), mutant_id,
+                       "--table", os.path.join(root, args.table),
+                       "--work", os.path.join(copy_root, "build", "equivalence")]
+            run_tests.report(f"{mutant_id}: proving equivalence ...")
+            start = time.monotonic()
+            code, _ = run_tests.run_logged(command, log, PROOF_TIMEOUT, root, shell=False)
+            seconds = time.monotonic() - start
+            result = "EQUIVALENT" if code == 0 else "UNPROVED"
+            why = "" if code == 0 else f"see {log}"
         else:
             logs = os.path.join(copy_root, "build", "logs")
-            runner = run_tests.Runner(copy_root, logs, label=f"{mutant_id}: ", make_args=MUTANT_MAKE_ARGS)
+            make_args = MUTANT_MAKE_ARGS + (f"SIM_JOBS={compile_jobs}",)
+            runner = run_tests.Runner(copy_root, logs, label=f"{mutant_id}: ", make_args=make_args)
             passed, built, why, seconds = runner.run(tests[row["test"]])
             if not built:
                 result = "NOBUILD"
@@ -209,16 +228,17 @@ def main():
 
     # Table
     print()
-    print(f"{'id':<8} {'unit':<7} {'class':<9} {'operator':<20} {'status':<9} {'test':<24} file:line")
+    print(f"{'id':<8} {'unit':<7} {'class':<9} {'operator':<20} {'status':<10} {'test':<24} file:line")
     for row in rows:
         mutant_id = row["id"]
         result = status[mutant_id]
         if result == "SURVIVED" and mutant_id in waived:
             result = "WAIVED"
-        print(f"{mutant_id:<8} {row['unit']:<7} {row['class']:<9} {row['operator']:<20} {result:<9} "
+        print(f"{mutant_id:<8} {row['unit']:<7} {row['class']:<9} {row['operator']:<20} {result:<10} "
               f"{row['test']:<24} {row['file']}:{row['line']}")
 
-    counts = {name: 0 for name in ("KILLED", "SURVIVED", "NOBUILD", "GONE", "PENDING", "ERROR")}
+    counts = {name: 0 for name in ("KILLED", "SURVIVED", "EQUIVALENT", "UNPROVED", "NOBUILD", "GONE", "PENDING",
+                                   "ERROR")}
     for value in status.values():
         counts[value] += 1
     survivors = [row["id"] for row in rows if status[row["id"]] == "SURVIVED"]
@@ -233,12 +253,18 @@ def main():
     for mutant_id in survivors:
         if mutant_id in waived:
             print(f"waived survivor: {mutant_id} ({waived[mutant_id]})")
+    for row in rows:
+        if status[row["id"]] == "EQUIVALENT":
+            print(f"proved equivalent: {row['id']} ({equivalent[row['id']]})")
+        elif status[row["id"]] == "UNPROVED":
+            print(f"unproved: {row['id']} is listed as equivalent but its proof failed, {reason[row['id']]}")
     if counts["PENDING"]:
         print(f"pending: {counts['PENDING']} rows not run (no test chosen or test known failing)")
     if not to_run:
         print("mutants: no row has a passing test to run against")
-    print(f"mutants: {counts['KILLED']} killed, {counts['SURVIVED']} survived, {counts['NOBUILD']} nobuild")
-    return 1 if unwaived or errors else 0
+    print(f"mutants: {counts['KILLED']} killed, {counts['EQUIVALENT']} proved equivalent, "
+          f"{counts['SURVIVED']} survived, {counts['NOBUILD']} nobuild")
+    return 1 if unwaived or errors or counts["UNPROVED"] else 0
 
 
 if __name__ == "__main__":

@@ -97,7 +97,7 @@ make lint test elab mutants
 | worst setup slack, tck 20 ns | +5,551 ps | 0 | `make synth` |
 | tests | 53 passed, 0 failed | all pass | `make test` |
 | CI on two cores from a clean clone | 13 min 8 s | about 10 min | `.ci/run` |
-| mutants, deliberate one-line test bugs applied to copies | 19 killed, 1 waived as equivalent, of 20 | all killed, at most two waived | `make mutants` |
+| mutants, deliberate one-line test bugs applied to copies | 19 killed, 1 proved equivalent, of 20 | all killed, at most two waived | `make mutants` |
 
 Test time is counted from the first cycle a macro port of the cluster carries a
 test read or write to the rise of `irq` for the controller's DONE, on the reduced
@@ -149,8 +149,11 @@ Each line gives an open point and its reason.
   are detected at about 50%, because a March test over two class values always
   writes both cells alike. They are outside the classes counted for the detection
   target and are printed separately by `make detect`.
-- Mutant m011 is waived as equivalent by reasoning (its counter is cleared on
-  entry to every state that reads it). It has not been proved with eqy or mcy.
+- Mutant m011 survives every test because it is equivalent. `make mutants`
+  proves it with `scripts/prove_equivalent.py`, a k-induction over a miter of the
+  original and the mutated March engine from reset. eqy alone cannot show it,
+  because the mutated counter differs from the original in states that never
+  read it.
 - `make coverage`, `make formal` and `make pnr` are not built.
 - The admission order under a budget that several controllers compete for
   depends on timing. The model generates only schedules that do not depend on it.
