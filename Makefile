@@ -11,11 +11,14 @@ BUILDS := full_default full_reduced lean_default lean_reduced
 RTL_FORMAT_FILES = $(sort $(shell find rtl -name '*.v' -o -name '*.vh'))
 VERIBLE_FORMAT := verible-verilog-format --flagfile=.verible-format
 
-# Verilator simulation builds. Mutant copies set SIM_CFLAGS to -O0, because their
-# short tests take far less time than the C++ compile.
+# Verilator simulation builds. The C++ is split into a fixed number of files
+# whatever SIM_JOBS is, so that mutant copies and the test builds compile the same
+# files and share them through ccache.
 SIM_CFLAGS ?= -O1
+SIM_JOBS ?= $(shell nproc)
+SIM_GROUPS := 4
 SIM_OPTIONS := --binary --timing --assert --x-initial unique --x-assign unique \
-	-O1 -j 2 -Wno-fatal -CFLAGS $(SIM_CFLAGS)
+	-O1 -j $(SIM_JOBS) --output-groups $(SIM_GROUPS) -Wno-fatal -CFLAGS $(SIM_CFLAGS)
 
 # Reuse compiled objects across builds and mutant copies
 ifneq ($(shell command -v ccache),)
@@ -53,14 +56,17 @@ $(BUILDS:%=elab-%): elab-%:
 # Simulation binaries
 # Verilator skips regeneration when no input changed, so these always run.
 build/sim_%/Vtb: FORCE
+	@mkdir -p $(@D)
 	verilator $(SIM_OPTIONS) $(if $(filter reduced,$*),-DWM_BUILD_REDUCED) \
 		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/full_$*.f -f dv/tb/tb.f
 
 build/simlean_%/Vtb: FORCE
+	@mkdir -p $(@D)
 	verilator $(SIM_OPTIONS) -DWM_LEAN $(if $(filter reduced,$*),-DWM_BUILD_REDUCED) \
 		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/lean_$*.f -f dv/tb/tb.f
 
 build/unit_%/Vtb: FORCE
+	@mkdir -p $(@D)
 	verilator $(SIM_OPTIONS) --top-module tb_$* --Mdir $(@D) -o Vtb -f dv/unit/$*/tb.f
 
 # Detection target of the reference model

@@ -26,7 +26,9 @@ Environment
      - ``dv/tb``
      - module-based SystemVerilog top ``tb_top`` with bus-functional tasks for
        JTAG, each WSP and APB, single-port and two-port SRAM models with spares,
-       repair ports and fault injection, and an eFuse model
+       repair ports and fault injection, and an eFuse model. Compiled with
+       ``WM_LEAN`` it holds the Lean top instead, with the SRAM repair inputs
+       tied off and no APB or eFuse model.
    * - bound checkers
      - ``dv/sva``
      - handshake, FIFO, arbiter and isolation assertions bound into the design
@@ -95,7 +97,9 @@ Cover points
        weights and budgets, abort
    * - engine
      - every built-in algorithm, order and background on each shape, a user
-       program with a pause, abort in mid-element, stop-on-fail, stop-at
+       program with pauses loaded over APB, the TAP and a WSP and its op stream
+       at the macro ports of every shape, a PROG write refused during a run
+       that uses the store, abort in mid-element, stop-on-fail, stop-at
    * - diagnosis
      - start at N, FIFO full with and without stop-on-fail, every readout window
        on S72 and T128
@@ -103,6 +107,12 @@ Cover points
      - functional traffic on every shape, SECDED correction and detection, a
        T128 same-address read and write, a run beside functional traffic,
        ``tck`` stopped in mid-shift during a run
+   * - Lean variant
+     - IDCODE and BUILD, the Full-only registers answering as unmapped,
+       CFG.REPAIR, REPAIR_READY and ``func_rst_n`` after reset, built-in and
+       user programs, stop-on-fail and readout, SECDED INTEST, the wrapper modes
+       and OpenOCD over the TAP and the WSPs, each reset alone during a run with
+       an access right after it
    * - targets
      - test time on every shape, detection of the strongest algorithm per shape
 

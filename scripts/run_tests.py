@@ -20,6 +20,14 @@ BINARY_PATTERN = re.compile(r"(?:^|[\s;&|(])(?:\./)?(build/(?:sim|simlean|unit)_
 SIM_RUN_PLUSARGS = ("+verilator+rand+reset+2", "+verilator+seed+")
 
 
+PRINT_LOCK = threading.Lock()
+
+
+def report(line):
+    with PRINT_LOCK:
+        print(line, flush=True)
+
+
 class ListError(Exception):
     pass
 
@@ -174,13 +182,13 @@ class Runner:
                 log_name = "build_" + binary.split("/")[1] + ".log"
                 log_path = os.path.join(self.log_dir, log_name)
                 start = time.monotonic()
-                print(f"{self.label}build {binary} ...", flush=True)
+                report(f"{self.label}build {binary} ...")
                 command = ["make", "--no-print-directory", *self.make_args, binary]
                 code, _ = run_logged(command, log_path, BUILD_TIMEOUT, self.root, shell=False)
                 seconds = time.monotonic() - start
                 passed = code == 0
                 status = "OK" if passed else f"FAILED, see {log_path}"
-                print(f"{self.label}build {binary} ... {status} ({seconds:.1f} s)", flush=True)
+                report(f"{self.label}build {binary} ... {status} ({seconds:.1f} s)")
                 self.build_results[binary] = passed
             return self.build_results[binary]
 
@@ -205,10 +213,23 @@ class Runner:
 
 
 def default_jobs():
-    jobs = os.cpu_count() or 1
-    if os.environ.get("CI"):
-        jobs = min(jobs, 2)
-    return jobs
+    return os.cpu_count() or 1
+
+
+def build_jobs(jobs, builds):
+    """Compile jobs of each of several builds that run at once."""
+    return max(1, -(-jobs // max(1, builds)))
+
+
+def previous_seconds(log_dir, name):
+    """Run time of the test's last logged run, or None."""
+    path = os.path.join(log_dir, name + ".log")
+    if not os.path.exists(path):
+        return None
+    with open(path, errors="replace") as handle:
+        lines = handle.read().splitlines()
+    match = re.search(r"\(([0-9.]+) s\)$", lines[-1]) if lines else None
+    return float(match.group(1)) if match else None
 
 
 def main():
@@ -235,11 +256,22 @@ def main():
         tests = [test for test in tests if test.name in args.names]
 
     total = len(tests)
+    binaries = sorted({binary for test in tests for binary in test.binaries})
+    compile_jobs = build_jobs(args.jobs, len(binaries))
     print(f"running {total} tests, {args.jobs} at a time, logs in {args.logs}", flush=True)
-    runner = Runner(root, args.logs)
+    if binaries:
+        print(f"building {len(binaries)} binaries at once, {compile_jobs} compile jobs each", flush=True)
+    runner = Runner(root, args.logs, make_args=[f"SIM_JOBS={compile_jobs}"])
     results = {}
     done = 0
-    print_lock = threading.Lock()
+    print_lock = PRINT_LOCK
+
+    # Longest tests first, by their last run where a log is left
+    def expected(test):
+        seconds = previous_seconds(args.logs, test.name)
+        return seconds if seconds is not None else test.timeout / 10
+
+    ordered = sorted(tests, key=expected, reverse=True)
 
     def work(test):
         nonlocal done
@@ -252,8 +284,31 @@ def main():
             print(f"[{done}/{total}] {test.name} ... {status}{tag}{note} ({seconds:.1f} s)", flush=True)
         results[test.name] = passed
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for future in [pool.submit(work, test) for test in tests]:
+    # Start every build at once and release each test once its binaries are built
+    futures = []
+    futures_lock = threading.Lock()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(binaries))) as builders:
+
+        released = set()
+
+        def release(binary):
+            runner.build(binary)
+            with futures_lock:
+                for test in ordered:
+                    if (binary in test.binaries and test.name not in released
+                            and all(other in runner.build_results for other in test.binaries)):
+                        released.add(test.name)
+                        futures.append(pool.submit(work, test))
+
+        build_futures = [builders.submit(release, binary) for binary in binaries]
+        with futures_lock:
+            futures.extend(pool.submit(work, test) for test in ordered if not test.binaries)
+        for future in build_futures:
+            future.result()
+        with futures_lock:
+            pending = list(futures)
+        for future in pending:
             future.result()
 
     passed = [test.name for test in tests if results[test.name]]

@@ -922,15 +922,45 @@ module tb_top;
     $finish;
   end
 
-  // Test dispatcher. The BIST tests run in a process of their own.
+  // Test dispatcher. The scenario, abort and functional, user program and Lean
+  // tests each run in a process of their own. Verilator compiles each process
+  // into one function, and one function holding every test takes many minutes
+  // to compile.
   bit bist_request = 1'b0;
   bit bist_finished = 1'b0;
   bit bist_found;
+  bit func_request = 1'b0;
+  bit func_finished = 1'b0;
+  bit func_found;
+  bit program_request = 1'b0;
+  bit program_finished = 1'b0;
+  bit program_found;
+  bit lean_request = 1'b0;
+  bit lean_finished = 1'b0;
+  bit lean_found;
 
   initial begin : bist_runner
     wait (bist_request);
     run_bist_test(test_name, bist_found);
     bist_finished = 1'b1;
+  end
+
+  initial begin : func_runner
+    wait (func_request);
+    run_func_test(test_name, func_found);
+    func_finished = 1'b1;
+  end
+
+  initial begin : program_runner
+    wait (program_request);
+    run_program_test(test_name, program_found);
+    program_finished = 1'b1;
+  end
+
+  initial begin : lean_runner
+    wait (lean_request);
+    run_lean_test(test_name, lean_found);
+    lean_finished = 1'b1;
   end
 
   initial begin : dispatcher
@@ -945,6 +975,21 @@ module tb_top;
       bist_request = 1'b1;
       wait (bist_finished);
       found = bist_found;
+    end
+    if (!found) begin
+      func_request = 1'b1;
+      wait (func_finished);
+      found = func_found;
+    end
+    if (!found) begin
+      program_request = 1'b1;
+      wait (program_finished);
+      found = program_found;
+    end
+    if (!found) begin
+      lean_request = 1'b1;
+      wait (lean_finished);
+      found = lean_found;
     end
     if (!found) fail($sformatf("unknown test '%s'", test_name));
     finish_test();

@@ -777,16 +777,28 @@ endtask
 
 // Dispatcher
 
-task automatic run_bist_test(input string name, output bit found);
+task automatic bist_defaults();
   bist_path = PATH_APB;
   bist_path_cluster = 0;
   batch_arm = 0;
   time_arm = 0;
   time_cluster = -1;
+endtask
+
+task automatic run_bist_test(input string name, output bit found);
+  bist_defaults();
   found = 1'b1;
   case (name)
     "bist_scenario": test_bist_scenario();
     "bist_time": test_bist_time();
+    default: found = 1'b0;
+  endcase
+endtask
+
+task automatic run_func_test(input string name, output bit found);
+  bist_defaults();
+  found = 1'b1;
+  case (name)
     "bist_abort": test_bist_abort();
     "bist_abort_queued": test_bist_abort_queued();
     "bist_safe_abort": test_bist_safe_abort();
@@ -795,9 +807,6 @@ task automatic run_bist_test(input string name, output bit found);
     "func_t128_rw": test_func_t128_rw();
     "func_secded": test_func_secded();
     "secded_intest": test_secded_intest();
-    "bist_program": test_bist_program();
-    "lean_regs": test_lean_regs();
-    "lean_reset": test_lean_reset();
     default: found = 1'b0;
   endcase
 endtask

@@ -265,3 +265,13 @@ task automatic test_lean_reset();
   for (c = 0; c < NC; c = c + 1) lean_reset_case("wrstn", c);
   lean_reset_case("rst_n", NC - 1);
 endtask
+
+task automatic run_lean_test(input string name, output bit found);
+  bist_defaults();
+  found = 1'b1;
+  case (name)
+    "lean_regs": test_lean_regs();
+    "lean_reset": test_lean_reset();
+    default: found = 1'b0;
+  endcase
+endtask

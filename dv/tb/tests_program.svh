@@ -325,3 +325,12 @@ task automatic test_bist_program();
   program_stream("ops_s32_prog_end.txt");
   program_guard();
 endtask
+
+task automatic run_program_test(input string name, output bit found);
+  bist_defaults();
+  found = 1'b1;
+  case (name)
+    "bist_program": test_bist_program();
+    default: found = 1'b0;
+  endcase
+endtask
