@@ -84,7 +84,7 @@ task automatic stream_compare(input bit write, input integer address, input logi
                             stream_op[stream_index], stream_address[stream_index], stream_x[stream_index],
                             stream_y[stream_index]));
 
-  // Idle cycles: none inside an element, the pauses and a few cycles between elements
+  // No idle cycle inside an element, the pauses and a few cycles between elements
   if (stream_last >= 0) begin
     gap = longint'(cycle) - stream_last - 1;
     if (pauses == 0 && stream_element[stream_index] == stream_last_element) begin
