@@ -12,6 +12,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import detect
 import march
+import repair_cases
 import scenarios
 import secded
 from memory import Memory
@@ -114,6 +115,9 @@ def all_cases():
     scenario_files = scenarios.cases()
     print("  %d scenarios" % len(scenario_files))
     files.update(scenario_files)
+    repair_files = repair_cases.cases()
+    print("  %d repair and fuse scripts" % len(repair_files))
+    files.update(repair_files)
     files.update(secded.cases())
     print("  SECDED vectors")
     files["memory_vectors.txt"] = memory_vectors()
