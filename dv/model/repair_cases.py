@@ -1,5 +1,6 @@
 # Repair and fuse scripts for the top-level tests
 
+import copy
 from dataclasses import dataclass, field
 
 import diag
@@ -116,6 +117,7 @@ def run(state, lines, selected, repair, abort=None):
                 any_fail = True
             continue
         aborted = False
+        status = None
         for index in failing:
             if index in state.transient:
                 shape_index = diag.shape_of(state.build, index)
@@ -131,7 +133,7 @@ def run(state, lines, selected, repair, abort=None):
                 aborted = True
                 state.irq |= IRQ_ABORT
                 lines.append("expect %d %d" % (index, rp.ABORTED))
-                lines.append("status %d %d %d 0 0 0" % (controller, local, rp.OUTCOME_ABORTED))
+                status = "status %d %d %d 0 0 0" % (controller, local, rp.OUTCOME_ABORTED)
                 lines.append(segment_line(index, state.segments[index]))
                 continue
             outcome = rp.repair_memory(memory, state.segments[index], config)
@@ -142,7 +144,7 @@ def run(state, lines, selected, repair, abort=None):
             if outcome.result == rp.NOT_REPRODUCED:
                 any_fail = True
             rows = shape.spare_rows
-            lines.append("status %d %d %d %x %x %x" % (
+            status = ("status %d %d %d %x %x %x" % (
                 controller, local, outcome.outcome,
                 sum(1 << rp.spare_bit(s, rows) for s in outcome.new),
                 sum(1 << rp.spare_bit(s, rows) for s in outcome.records.bad),
@@ -153,19 +155,35 @@ def run(state, lines, selected, repair, abort=None):
             lines.append("bound %d %d %d" % (index, outcome.sub_runs + 1, outcome.bound))
             lines.append("# %s memory %d: repairable by exhaustive search %s"
                          % (shape.name, index, "yes" if outcome.repairable else "no"))
+        if status:
+            lines.append(status)
     if any_fail:
         state.irq |= IRQ_FAIL
     lines.append("irq %03x %03x" % (IRQ_UNREPAIRABLE | IRQ_ABORT, state.irq & (IRQ_UNREPAIRABLE | IRQ_ABORT)))
 
 
-def program_fuses(state, lines, torn=None):
+def abort_target(state, index, where):
+    """Port fields (VALID and ADDRESS) that mark the step an abort waits for."""
+    shape = diag.shape_of(state.build, index)
+    segment = state.segments[index]
+    if where == "spare":
+        target = rp.test_mapping(shape, segment)
+    else:
+        memory = copy.deepcopy(memory_of(state, index))
+        config = state.configs.get(cluster_of(state.build, index), ControllerConfig())
+        rp.batch_fails(memory, config)
+        target = rp.repair_memory(memory, segment, config).segment
+    return [f & 0x11FF for f in segment_fields(target)]
+
+
+def program_fuses(state, lines, torn=None, record="program"):
     """FUSE_CTRL.PROGRAM; torn asserts rst_n after that many pulses."""
     result = fuse.program(state.build, state.bits, state.segments)
     skipped, bad_index = state.fuse_status[4], state.fuse_status[3]
     if result.no_room:
         state.irq |= IRQ_FUSE_ERR
         state.fuse_status = (result.used, 1, 0, bad_index, skipped)
-        lines.append("program")
+        lines.append(record)
         lines.append("fuse %d %d %d %d %d" % state.fuse_status)
         lines.append("irq %03x %03x" % (IRQ_FUSE_DONE | IRQ_FUSE_ERR, IRQ_FUSE_ERR))
         lines.append(image_line(state.bits))
@@ -192,7 +210,7 @@ def program_fuses(state, lines, torn=None):
             state.bits[bit] = 1
     if stopped:
         state.irq |= IRQ_FUSE_ERR
-        lines.append("program")
+        lines.append(record)
         lines.append("fuse_verify_error")
         lines.append("irq %03x %03x" % (IRQ_FUSE_DONE | IRQ_FUSE_ERR, IRQ_FUSE_ERR))
         lines.append(image_line(state.bits))
@@ -200,7 +218,7 @@ def program_fuses(state, lines, torn=None):
     fuse.clear_pending(state.segments, result.records)
     state.irq |= IRQ_FUSE_DONE
     state.fuse_status = (result.used, 0, 0, bad_index, skipped)
-    lines.append("program")
+    lines.append(record)
     lines.append("fuse %d %d %d %d %d" % state.fuse_status)
     lines.append("irq %03x %03x" % (IRQ_FUSE_DONE | IRQ_FUSE_ERR, IRQ_FUSE_DONE))
     lines.append(image_line(state.bits))
@@ -233,9 +251,9 @@ def script_text(script):
         elif kind == "stuck_fuse":
             state.stuck_fuses.add(step[1])
             lines.append("stuck_fuse %d" % step[1])
-        elif kind == "reset":
+        elif kind in ("reset", "reset_in_load", "refuse_in_load"):
             reset_state(state)
-            lines.append("reset")
+            lines.append(kind)
             lines.append("fuse %d %d %d %d %d" % state.fuse_status)
             lines.append("irq %03x %03x" % (IRQ_FUSE_ERR, state.irq & IRQ_FUSE_ERR))
             for index in sorted(state.segments):
@@ -248,18 +266,30 @@ def script_text(script):
             state.configs[controller] = config
             lines.append("ctrl %d %d %d %d %d" % (controller, config.algo, config.order,
                                                    config.background, repair))
-        elif kind == "run":
+        elif kind in ("run", "run_traffic", "refuse_in_run"):
             selected, repair = step[1], step[2]
-            abort = step[3] if len(step) > 3 else None
+            abort = step[3] if kind == "run" and len(step) > 3 else None
             mask = sum(1 << index for index in selected)
-            if abort is None:
+            if kind == "run_traffic":
+                lines.append("run_traffic %x %d %d %s" % (
+                    mask, repair, step[3], " ".join("%x" % a for a in step[4])))
+            elif kind == "refuse_in_run":
+                lines.append("refuse_in_run %x" % mask)
+            elif abort is None:
                 lines.append("run %x %d" % (mask, repair))
             else:
-                lines.append("run_abort %x %d %s %d" % (mask, abort[0], abort[1], abort[2]))
+                lines.append("run_abort %x %d %s %d %s" % (
+                    mask, abort[0], abort[1], abort[2],
+                    " ".join("%04x" % f for f in abort_target(state, abort[0], abort[1]))))
             run(state, lines, selected, repair, abort)
             lines.append("end_run")
         elif kind == "program":
             program_fuses(state, lines, step[1] if len(step) > 1 else None)
+        elif kind in ("program_under", "program_traffic"):
+            program_fuses(state, lines, None,
+                          "%s %s" % (kind, " ".join(str(item) for item in step[1])))
+        elif kind == "refuse_in_program":
+            program_fuses(state, lines, None, kind)
         else:
             raise ValueError("unknown step %s" % kind)
     lines.append("done")
@@ -382,18 +412,70 @@ def script_list():
         "reduced", {1: {1: [cell(T128, 7, 1, 64, 1)]}},
         [("stuck_fuse", 2)] + setup((1,)) + [("run", [1], 1), ("program",)]))
 
+    # Records preloaded before a power-on load
     good = fuse.encode(T128, 1, {0: 44})
+    later = fuse.encode(S72, 0, {3: 70})
     bad_parity = fuse.encode(S72, 0, {0: 300, 2: 9})
     bad_parity[-1] ^= 1
-    bad_index = fuse.encode(T128, 2, {1: 3})
     torn = [1, 0] + fuse.encode(S72, 0, {1: 17})[2:]
-    image = bad_parity + [0, 0] + bad_index + [0] * (45 - len(bad_index)) + torn + [0] * (
-        45 - len(torn)) + good + fuse.encode(S72, 0, {3: 70})
+    image = bad_parity + [0, 0] + torn + [0] * (fuse.LONGEST - len(torn)) + good + later
     scripts.append(Script(
-        "fuse_bad_records", "bad-parity, impossible and torn records skipped at power-on",
-        "reduced", {},
-        [("preload", [n for n, bit in enumerate(image) if bit]), ("reset",)]))
+        "fuse_bad_parity", "bad-parity and torn records skipped at power-on, good ones applied",
+        "reduced", {1: {0: [cell(S72, 300, 0, 9, 1)], 1: [cell(T128, 44, 0, 3, 1)]}},
+        [("preload", ones(image))] + setup((0,)) + [("run", [0, 1], 0)]))
+
+    impossible = fuse.encode(T128, 2, {1: 3})
+    image = impossible + [0] * (fuse.LONGEST - len(impossible)) + good + later
+    scripts.append(Script(
+        "fuse_bad_index", "a record naming a memory without spares at power-on",
+        "reduced", {1: {1: [cell(T128, 44, 1, 90, 0)]}},
+        [("preload", ones(image))] + setup((1,)) + [("run", [0, 1, 2], 0)]))
+
+    # Refused requests around the power-on load, a run and a programming
+    scripts.append(Script(
+        "fuse_prog_refused", "run start, FUSE_CTRL and REPAIR_SEL refused while the other "
+        "activity is on", "reduced", {1: {0: [cell(S72, 17, 2, 66, 0)],
+                                          1: [cell(T128, 201, 0, 5, 1)]}},
+        [("refuse_in_load",)] + setup((0, 1))[1:]
+        + [("refuse_in_run", [2], 0), ("run", [0, 1], 1), ("refuse_in_program",),
+           ("reset",), ("run", [0, 1], 0)]))
+
+    # Functional traffic beside a programming and beside a repair phase
+    t128_row = rp.row_addresses(T128, 60, 0) | rp.row_addresses(T128, 60, 1)
+    scripts.append(Script(
+        "fuse_func_traffic", "programming while the other memories carry functional traffic",
+        "reduced", {1: {0: [cell(S72, 410, 1, 1, 1)], 1: [cell(T128, 60, 1, 33, 0)]}},
+        setup((0, 1)) + [("run", [1], 1), ("program",), ("run", [0], 1),
+                         ("program_traffic", [1, 2]), ("reset",), ("run", [0, 1], 0)]))
+    default_t128 = diag.BUILDS["default"][2][0]
+    scripts.append(Script(
+        "rep_func_traffic", "repair phase on one T128 memory while a repaired neighbour of its "
+        "cluster carries functional traffic", "default",
+        {1: {17: [cell(default_t128, 60, 1, 33, 0)]}, 2: {16: [cell(default_t128, 9, 0, 70, 1)]}},
+        [("reset",), ("load", 1), ("ctrl", 2, MATS, 1), ("run", [17], 1), ("load", 2),
+         ("run_traffic", [16], 1, 17, sorted(t128_row) + [0, 1, 300, 511]),
+         ("run", [16, 17], 0)]))
+    default_s72 = diag.BUILDS["default"][0][0]
+    scripts.append(Script(
+        "rep_default", "two failing S72 memories of one batch and a T128 memory repaired on "
+        "the default build", "default",
+        {1: {2: [cell(default_s72, 88, 1, 14, 1)], 5: [cell(default_s72, 411, 3, 70, 0)],
+             20: [cell(default_t128, 255, 1, 127, 1)]}},
+        [("reset",), ("load", 1)] + [("ctrl", c, MATS, 1) for c in (0, 2)]
+        + repair_then_plain([2, 5, 20])))
+
+    # Resets of one domain during a programming and during the power-on load
+    scripts.append(Script(
+        "fuse_reset_domains", "trst_n and WRSTN during a programming, rst_n again during the "
+        "power-on load", "reduced", {1: {0: [cell(S72, 333, 0, 50, 0)],
+                                         1: [cell(T128, 100, 1, 120, 1)]}},
+        setup((0, 1)) + [("run", [0], 1), ("program_under", ["trst"]), ("run", [1], 1),
+                         ("program_under", ["wrstn"]), ("reset_in_load",), ("run", [0, 1], 0)]))
     return scripts
+
+
+def ones(bits):
+    return [n for n, bit in enumerate(bits) if bit]
 
 
 def cases():
