@@ -204,6 +204,15 @@ class Runner:
         return passed, True, reason, seconds
 
 
+def figures(name, log_dir):
+    """Lines a test marks with FIGURE, such as measured cycles against their bound."""
+    path = os.path.join(log_dir, name + ".log")
+    if not os.path.exists(path):
+        return []
+    with open(path, errors="replace") as log:
+        return [line.split("FIGURE ", 1)[1].rstrip() for line in log if "FIGURE " in line]
+
+
 def default_jobs():
     jobs = os.cpu_count() or 1
     if os.environ.get("CI"):
@@ -250,6 +259,8 @@ def main():
             note = f" {reason}" if reason else ""
             tag = " (known)" if test.name in known else ""
             print(f"[{done}/{total}] {test.name} ... {status}{tag}{note} ({seconds:.1f} s)", flush=True)
+            for figure in figures(test.name, args.logs):
+                print(f"    {figure}", flush=True)
         results[test.name] = passed
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:

@@ -8,6 +8,7 @@ module tb_top;
 `include "wm_cluster.vh"
 `include "wm_opcodes.vh"
 `include "wm_regmap.vh"
+`include "wm_repair.vh"
 
   // Build parameters
 `ifdef WM_BUILD_REDUCED
@@ -141,6 +142,8 @@ module tb_top;
   integer fault_mem;
   bit fault_clear;
   integer fault_request;
+  integer fault_phase;
+  bit transient_armed[0:63];
 
   // Test bookkeeping
   string test_name;
@@ -269,7 +272,10 @@ module tb_top;
           .cr_io(m72_cr_io[k*S72_SPARE_COLS*IO_IDX_W+:S72_SPARE_COLS*IO_IDX_W])
       );
 
-      always @(fault_request) if (fault_mem == shape_global(SHAPE_S72, k)) u_mem.load_faults(fault_file, fault_clear);
+      always @(fault_request)
+        if (fault_mem == shape_global(SHAPE_S72, k)) u_mem.load_faults(fault_file, fault_clear, fault_phase);
+      always @(negedge test_active[shape_global(SHAPE_S72, k)])
+        if (transient_armed[shape_global(SHAPE_S72, k)]) u_mem.drop_faults();
     end
 
     for (k = 0; k < N128; k = k + 1) begin : g_t128
@@ -291,7 +297,10 @@ module tb_top;
           .cr_io(m128_cr_io[k*T128_SPARE_COLS*IO_IDX_W+:T128_SPARE_COLS*IO_IDX_W])
       );
 
-      always @(fault_request) if (fault_mem == shape_global(SHAPE_T128, k)) u_mem.load_faults(fault_file, fault_clear);
+      always @(fault_request)
+        if (fault_mem == shape_global(SHAPE_T128, k)) u_mem.load_faults(fault_file, fault_clear, fault_phase);
+      always @(negedge test_active[shape_global(SHAPE_T128, k)])
+        if (transient_armed[shape_global(SHAPE_T128, k)]) u_mem.drop_faults();
     end
 
     // S32 has no spares, its repair ports are tied off
@@ -321,7 +330,10 @@ module tb_top;
           .cr_io(7'd0)
       );
 
-      always @(fault_request) if (fault_mem == shape_global(SHAPE_S32, k)) u_mem.load_faults(fault_file, fault_clear);
+      always @(fault_request)
+        if (fault_mem == shape_global(SHAPE_S32, k)) u_mem.load_faults(fault_file, fault_clear, fault_phase);
+      always @(negedge test_active[shape_global(SHAPE_S32, k)])
+        if (transient_armed[shape_global(SHAPE_S32, k)]) u_mem.drop_faults();
     end
   endgenerate
 
@@ -768,6 +780,7 @@ module tb_top;
   // the named test and sets found, or leaves found clear for another file.
 `include "tests_access.svh"
 `include "tests_bist.svh"
+`include "tests_repair.svh"
 
   // Idle inputs
   initial begin
@@ -810,6 +823,8 @@ module tb_top;
     vec_addr = '0;
     vec_din = '0;
     fault_request = 0;
+    fault_phase = 1 << 30;
+    for (int g = 0; g < 64; g = g + 1) transient_armed[g] = 1'b0;
     fault_mem = -1;
     fault_clear = 1'b0;
     errors = 0;

@@ -788,6 +788,6 @@ task automatic run_bist_test(input string name, output bit found);
     "func_t128_rw": test_func_t128_rw();
     "func_secded": test_func_secded();
     "secded_intest": test_secded_intest();
-    default: found = 1'b0;
+    default: run_repair_test(name, found);
   endcase
 endtask

@@ -5,7 +5,8 @@
 module wm_efuse_model #(
     parameter integer BITS = 2048,
     parameter integer READ_CYCLES = 4,
-    parameter integer BUSY_TAIL = 2
+    parameter integer BUSY_TAIL = 2,
+    parameter integer PULSE_CYCLES = 8
 ) (
     input clk,
     input rd,
@@ -18,7 +19,12 @@ module wm_efuse_model #(
 );
 
   reg fuse[0:BITS-1];
+  reg stuck[0:BITS-1];
   integer errors;
+  integer pulse_length;
+  integer reads;
+  bit pulse_check;
+  integer pulse_log[$];
   integer read_count;
   reg [5:0] read_addr;
   reg pgm_seen;
@@ -34,6 +40,9 @@ module wm_efuse_model #(
     pgm_seen = 1'b0;
     tail = 0;
     pulses = 0;
+    pulse_length = 0;
+    reads = 0;
+    pulse_check = 1'b1;
     ready = 1'b0;
     rdata = '0;
     clear();
@@ -41,12 +50,26 @@ module wm_efuse_model #(
 
   task automatic clear();
     integer i;
-    for (i = 0; i < BITS; i = i + 1) fuse[i] = 1'b0;
+    for (i = 0; i < BITS; i = i + 1) begin
+      fuse[i] = 1'b0;
+      stuck[i] = 1'b0;
+    end
   endtask
 
+  // Preload a blown bit, or make a bit that never blows
   task automatic blow(input integer index);
-    fuse[index] = 1'b1;
+    if (!stuck[index]) fuse[index] = 1'b1;
   endtask
+
+  task automatic set_stuck(input integer index);
+    stuck[index] = 1'b1;
+  endtask
+
+  function automatic integer count_ones();
+    integer i;
+    count_ones = 0;
+    for (i = 0; i < BITS; i = i + 1) count_ones = count_ones + fuse[i];
+  endfunction
 
   function automatic bit fuse_bit(input integer index);
     fuse_bit = fuse[index];
@@ -75,6 +98,7 @@ module wm_efuse_model #(
       end
     end
     if (rd === 1'b1) begin
+      reads <= reads + 1;
       if (busy) protocol_error("read request while busy");
       else if (pgm === 1'b1) protocol_error("read request during a program pulse");
       else if ($isunknown(addr)) protocol_error("read request with an unknown address");
@@ -93,13 +117,22 @@ module wm_efuse_model #(
     if (tail > 0) tail <= tail - 1;
     if (pgm === 1'b1 && !pgm_seen) begin
       if (read_count > 0 || tail > 0) protocol_error("program pulse starts while busy");
+      if ($isunknown(bit_addr)) protocol_error("program pulse with an unknown bit address");
+      else if (fuse[bit_addr]) protocol_error($sformatf("bit %0d programmed again, it reads 1", bit_addr));
       pgm_seen <= 1'b1;
       pgm_bit <= bit_addr;
-    end else if (pgm === 1'b1 && bit_addr !== pgm_bit) protocol_error("efuse_bit changes during a program pulse");
+      pulse_length <= 1;
+    end else if (pgm === 1'b1) begin
+      if (bit_addr !== pgm_bit) protocol_error("efuse_bit changes during a program pulse");
+      pulse_length <= pulse_length + 1;
+    end
     if (pgm !== 1'b1 && pgm_seen) begin
+      if (pulse_check && pulse_length != PULSE_CYCLES)
+        protocol_error($sformatf("program pulse of bit %0d lasted %0d cycles", pgm_bit, pulse_length));
       pgm_seen <= 1'b0;
       tail <= BUSY_TAIL;
       pulses <= pulses + 1;
+      pulse_log.push_back(pgm_bit);
       blow(pgm_bit);
     end
   end

@@ -53,6 +53,9 @@ module wm_sram_sp #(
   localparam integer F_DRDF = 9;
   localparam integer F_IRF = 10;
   localparam integer F_DRF = 11;
+  localparam integer F_SRSAF = 12;
+  localparam integer F_SCSAF = 13;
+  localparam integer F_SAIO = 14;
 
   // Storage: main words by logical address, spare rows by spare and column
   // select, spare columns by spare, row and column select. Row ROWS + k is
@@ -164,7 +167,29 @@ module wm_sram_sp #(
     s = row_spare(a);
     if (s < 0) main_mem[a] = word;
     else spare_row_mem[s*MUX+colsel(a)] = word;
+    force_spares();
   endtask
+
+  // Stuck spare cells keep their value through every write
+  task automatic force_spares();
+    integer i;
+    for (i = 0; i < fault_count; i = i + 1)
+      case (f_kind[i])
+        F_SRSAF: spare_row_mem[f_address[i]*MUX+f_other_address[i]][f_bit[i]] = f_value[i][0];
+        F_SCSAF: spare_col_mem[(f_address[i]*(ROWS+RR_N)+f_bit[i])*MUX+f_other_address[i]] = f_value[i][0];
+        default: ;
+      endcase
+  endtask
+
+  // A dead sense amplifier forces its data bit unless a spare column holds it
+  function automatic [DW-1:0] dead_ios(input [DW-1:0] word);
+    integer i;
+    begin
+      dead_ios = word;
+      for (i = 0; i < fault_count; i = i + 1)
+        if (f_kind[i] == F_SAIO && column_spare(f_bit[i]) < 0) dead_ios[f_bit[i]] = f_value[i][0];
+    end
+  endfunction
 
   function automatic bit cell_value(input integer a, input integer b);
     reg [DW-1:0] word;
@@ -329,6 +354,7 @@ module wm_sram_sp #(
         data = data & word;
       end
     end
+    data = dead_ios(data);
   endtask
 
   // Macro ports; a read of the two-port form sees the word before the write
@@ -364,6 +390,9 @@ module wm_sram_sp #(
       "DRDF": kind_code = F_DRDF;
       "IRF": kind_code = F_IRF;
       "DRF": kind_code = F_DRF;
+      "SRSAF": kind_code = F_SRSAF;
+      "SCSAF": kind_code = F_SCSAF;
+      "SAIO": kind_code = F_SAIO;
       default: kind_code = -1;
     endcase
   endfunction
@@ -379,12 +408,20 @@ module wm_sram_sp #(
     for (a = 0; a < CR_N * (ROWS + RR_N) * MUX; a = a + 1) spare_col_mem[a] = 1'b0;
   endtask
 
-  // Add one fault from the fields after 'fault MEM'; 0 when the line is bad
+  // Add one fault from the fields after 'fault MEM'; 0 when the line is bad. A
+  // spare row fault names spare, bit and column select, a spare column fault
+  // names spare, row (ROWS + k for spare row k) and column select.
   function automatic bit add_fault(input string kind, input integer address, input integer bit_index,
                                    input integer value, input integer trigger, input integer other_address,
                                    input integer other_bit, input integer cycles);
-    if (kind_code(kind) < 0 || fault_count == MAX_FAULTS || address >= WORDS || bit_index >= DW ||
-        other_address >= WORDS || other_bit >= DW)
+    integer code;
+    code = kind_code(kind);
+    if (code < 0 || fault_count == MAX_FAULTS) return 1'b0;
+    if (code == F_SRSAF && (address >= SPARE_ROWS || bit_index >= DW || other_address >= MUX)) return 1'b0;
+    if (code == F_SCSAF && (address >= SPARE_COLS || bit_index >= ROWS + SPARE_ROWS || other_address >= MUX))
+      return 1'b0;
+    if (code != F_SRSAF && code != F_SCSAF && (address >= WORDS || bit_index >= DW || other_address >= WORDS ||
+        other_bit >= DW))
       return 1'b0;
     f_kind[fault_count] = kind_code(kind);
     f_address[fault_count] = address;
@@ -403,12 +440,20 @@ module wm_sram_sp #(
     integer i;
     for (i = 0; i < fault_count; i = i + 1)
       if (f_kind[i] == F_SAF) store_cell(f_address[i], f_bit[i], f_value[i][0]);
+    force_spares();
+  endtask
+
+  // Faults vanish, the stored cells stay
+  task automatic drop_faults();
+    fault_count = 0;
   endtask
 
   // Read the lines 'fault MEM KIND ADDR BIT VALUE TRIGGER OTHER_ADDR OTHER_BIT TIME'
   // of this memory from a scenario file, or only clear the list. Loading starts
-  // the memory afresh.
-  task automatic load_faults(input string file, input bit clear);
+  // the memory afresh. Lines after a 'phase N' record load only when N is at
+  // most the phase asked for.
+  task automatic load_faults(input string file, input bit clear, input integer phase);
+    integer line_phase;
     integer fd;
     integer n;
     integer index;
@@ -430,10 +475,12 @@ module wm_sram_sp #(
         $display("[%0t] ERROR: memory %0d cannot open fault file %s", $time, GLOBAL_INDEX, file);
         tb_top.errors = tb_top.errors + 1;
       end else begin
+        line_phase = 0;
         while ($fgets(line, fd) > 0) begin
+          if ($sscanf(line, "phase %d", n) == 1) line_phase = n;
           n = $sscanf(line, "fault %d %s %h %d %d %d %h %d %d", index, kind, address, bit_index, value, trigger,
                       other_address, other_bit, cycles);
-          if (n == 9 && index == GLOBAL_INDEX)
+          if (n == 9 && index == GLOBAL_INDEX && line_phase <= phase)
             if (!add_fault(kind, address, bit_index, value, trigger, other_address, other_bit, cycles)) begin
               $display("[%0t] ERROR: memory %0d cannot take fault line: %s", $time, GLOBAL_INDEX, line);
               tb_top.errors = tb_top.errors + 1;

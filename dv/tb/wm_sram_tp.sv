@@ -51,8 +51,12 @@ module wm_sram_tp #(
       .cr_io(cr_io)
   );
 
-  task automatic load_faults(input string file, input bit clear);
-    u_array.load_faults(file, clear);
+  task automatic load_faults(input string file, input bit clear, input integer phase);
+    u_array.load_faults(file, clear, phase);
+  endtask
+
+  task automatic drop_faults();
+    u_array.drop_faults();
   endtask
 
   task automatic clear_storage();

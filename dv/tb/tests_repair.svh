@@ -1,0 +1,693 @@
+// Repair and fuse tests
+
+localparam integer SPARE_FIELDS = 4;
+localparam logic [15:0] PORT_FIELD_MASK = 16'h11FF;
+
+// Repair ports of a memory in the REPAIR_DATA field layout, spare rows first
+function automatic logic [SPARE_FIELDS*16-1:0] port_fields(input integer g);
+  integer k;
+  logic [SPARE_FIELDS*16-1:0] fields;
+  fields = '0;
+  k = mem_local(g);
+  case (mem_shape(g))
+    SHAPE_S72: begin
+      for (int s = 0; s < S72_SPARE_ROWS; s = s + 1) begin
+        fields[16*s+RDATA_VALID_BIT] = m72_rr_valid[k*S72_SPARE_ROWS+s];
+        fields[16*s+:S72_ROW_W] = m72_rr_addr[(k*S72_SPARE_ROWS+s)*S72_ROW_W+:S72_ROW_W];
+      end
+      for (int j = 0; j < S72_SPARE_COLS; j = j + 1) begin
+        fields[16*(2+j)+RDATA_VALID_BIT] = m72_cr_valid[k*S72_SPARE_COLS+j];
+        fields[16*(2+j)+:IO_IDX_W] = m72_cr_io[(k*S72_SPARE_COLS+j)*IO_IDX_W+:IO_IDX_W];
+      end
+    end
+    SHAPE_T128: begin
+      fields[RDATA_VALID_BIT] = m128_rr_valid[k];
+      fields[0+:T128_ROW_W] = m128_rr_addr[k*T128_ROW_W+:T128_ROW_W];
+      for (int j = 0; j < T128_SPARE_COLS; j = j + 1) begin
+        fields[16*(2+j)+RDATA_VALID_BIT] = m128_cr_valid[k*T128_SPARE_COLS+j];
+        fields[16*(2+j)+:IO_IDX_W] = m128_cr_io[(k*T128_SPARE_COLS+j)*IO_IDX_W+:IO_IDX_W];
+      end
+    end
+    default: ;
+  endcase
+  port_fields = fields;
+endfunction
+
+// Address bits only count for a spare in service
+function automatic logic [SPARE_FIELDS*16-1:0] in_service(input logic [SPARE_FIELDS*16-1:0] fields);
+  in_service = '0;
+  for (int s = 0; s < SPARE_FIELDS; s = s + 1)
+    if (fields[16*s+RDATA_VALID_BIT]) in_service[16*s+:16] = fields[16*s+:16] & PORT_FIELD_MASK;
+endfunction
+
+// Isolation windows per memory; the second one of a run is its repair phase
+integer window_arm;
+integer window_arm_seen;
+integer window_count[0:63];
+longint window_start[0:63];
+longint repair_window[0:63];
+bit window_previous[0:63];
+
+initial begin
+  window_arm = 0;
+  window_arm_seen = 0;
+end
+
+always @(posedge clk) begin : window_watch
+  for (int g = 0; g < NM; g = g + 1) begin
+    if (window_arm != window_arm_seen) begin
+      window_count[g] = 0;
+      repair_window[g] = -1;
+    end else if (test_active[g] && !window_previous[g]) begin
+      window_count[g] = window_count[g] + 1;
+      window_start[g] = cycle;
+    end else if (!test_active[g] && window_previous[g] && window_count[g] == 2) repair_window[g] = cycle - window_start[g];
+    window_previous[g] = test_active[g];
+  end
+  window_arm_seen = window_arm;
+end
+
+// Line tokens
+task automatic split_tokens(input string line, output string tokens[$]);
+  string token;
+  tokens = {};
+  token = "";
+  for (int n = 0; n < line.len(); n = n + 1) begin
+    if (line[n] == " " || line[n] == "\n" || line[n] == "\t") begin
+      if (token.len() > 0) tokens.push_back(token);
+      token = "";
+    end else token = {token, string'(line[n])};
+  end
+  if (token.len() > 0) tokens.push_back(token);
+endtask
+
+// Wait for REPAIR_READY after a core reset; func_rst_n rises with it
+task automatic wait_repair_ready(input integer limit);
+  logic [31:0] data;
+  longint start;
+  bit ready;
+  start = cycle;
+  ready = 1'b0;
+  while (!ready && cycle - start < limit) begin
+    bist_read(REG_STATUS, data);
+    ready = data[STATUS_REPAIR_READY_BIT];
+    if (!ready && func_rst_n !== 1'b0) fail("func_rst_n released before STATUS.REPAIR_READY");
+  end
+  if (!ready) fail($sformatf("STATUS.REPAIR_READY not set within %0d cycles of the reset", limit));
+  else begin
+    note($sformatf("REPAIR_READY %0d cycles after the reset", cycle - start));
+    check_eq("func_rst_n with REPAIR_READY", func_rst_n, 1'b1);
+  end
+endtask
+
+task automatic pulse_core_reset();
+  core_reset(4);
+  wait_repair_ready(5000);
+endtask
+
+// Controller configuration with CFG.REPAIR
+task automatic repair_configure(input integer c, input integer algorithm, input integer order, input integer background,
+                                input bit repair);
+  logic [31:0] word;
+  word = '0;
+  word[CFG_ALGO_LSB+:ALGO_W] = algorithm;
+  word[CFG_ORDER_LSB+:2] = order;
+  word[CFG_BG_LSB+:2] = background;
+  word[CFG_REPAIR_BIT] = repair;
+  bist_write(controller_register(c, CREG_CFG), word);
+  bist_write(controller_register(c, CREG_PAUSE), PAUSE_RESET);
+  bist_write(controller_register(c, CREG_DIAG_START), 32'd0);
+  bist_write(controller_register(c, CREG_STOP_AT), 32'd0);
+endtask
+
+task automatic set_repair_bit(input integer c, input bit repair);
+  logic [31:0] word;
+  bist_read(controller_register(c, CREG_CFG), word);
+  word[CFG_REPAIR_BIT] = repair;
+  bist_write(controller_register(c, CREG_CFG), word);
+endtask
+
+// Segment of a memory through REPAIR_SEL, DATA0 then DATA1
+task automatic read_segment(input integer g, output logic [63:0] fields);
+  logic [31:0] data;
+  bit error;
+  longint start;
+  bist_access(1'b1, REG_REPAIR_SEL, (32'd1 << RSEL_GO_BIT) | g, data, error);
+  if (error) fail($sformatf("REPAIR_SEL write for memory %0d refused", g));
+  start = cycle;
+  data = 32'd1 << RSEL_GO_BIT;
+  while (data[RSEL_GO_BIT] && cycle - start < 1000) bist_read(REG_REPAIR_SEL, data);
+  if (data[RSEL_GO_BIT]) fail($sformatf("REPAIR_SEL.GO of memory %0d still set after 1000 cycles", g));
+  bist_read(REG_REPAIR_DATA0, data);
+  fields[31:0] = data;
+  bist_read(REG_REPAIR_DATA1, data);
+  fields[63:32] = data;
+endtask
+
+task automatic wait_fuse_idle(input longint limit);
+  logic [31:0] data;
+  longint start;
+  start = cycle;
+  data = 32'd1 << STATUS_FUSE_BUSY_BIT;
+  while (data[STATUS_FUSE_BUSY_BIT] && cycle - start < limit) begin
+    clk_wait(32);
+    bist_read(REG_STATUS, data);
+  end
+  if (data[STATUS_FUSE_BUSY_BIT]) fail($sformatf("STATUS.FUSE_BUSY still set after %0d cycles", limit));
+  else note($sformatf("programming over after %0d cycles", cycle - start));
+endtask
+
+task automatic fuse_program();
+  logic [31:0] data;
+  bit error;
+  bist_write(REG_IRQ_STATUS, (32'd1 << IRQ_FUSE_DONE_BIT) | (32'd1 << IRQ_FUSE_ERR_BIT));
+  bist_access(1'b1, REG_FUSE_CTRL, 32'd1 << FUSE_CTRL_PROGRAM_BIT, data, error);
+  if (error) fail("FUSE_CTRL.PROGRAM refused");
+endtask
+
+// Script records
+string script_file;
+integer script_memories_with_faults[$];
+integer script_transient[$];
+longint script_run_limit;
+
+task automatic script_load(input integer phase);
+  mem_clear_all_faults();
+  for (int g = 0; g < 64; g = g + 1) transient_armed[g] = 1'b0;
+  fault_phase = phase;
+  foreach (script_memories_with_faults[n]) begin
+    note($sformatf("faults of memory %0d up to phase %0d loaded", script_memories_with_faults[n], phase));
+    mem_load_faults(script_memories_with_faults[n], script_file);
+  end
+  foreach (script_transient[n]) transient_armed[script_transient[n]] = 1'b1;
+  fault_phase = 1 << 30;
+endtask
+
+task automatic script_run(input logic [63:0] mask, input bit repair);
+  for (int c = 0; c < NC; c = c + 1) set_repair_bit(c, repair);
+  bist_select(mask);
+  window_arm = window_arm + 1;
+  clk_wait(2);
+  bist_start();
+  bist_wait_idle(script_run_limit);
+  clk_wait(4);
+endtask
+
+// Abort once the memory's ports have shown the target for 32 cycles, then DELAY cycles more
+task automatic script_run_abort(input logic [63:0] mask, input integer g, input string step, input integer delay,
+                                input logic [63:0] target);
+  integer stable;
+  longint start;
+  for (int c = 0; c < NC; c = c + 1) set_repair_bit(c, 1'b1);
+  bist_select(mask);
+  window_arm = window_arm + 1;
+  clk_wait(2);
+  bist_start();
+  stable = 0;
+  start = cycle;
+  while (stable < 32 && cycle - start < script_run_limit) begin
+    @(posedge clk);
+    if (test_active[g] && in_service(port_fields(g)) == in_service(target)) stable = stable + 1;
+    else stable = 0;
+  end
+  if (stable < 32) fail($sformatf("memory %0d never showed the %s step on its repair ports", g, step));
+  else note($sformatf("memory %0d in the %s step at cycle %0d, abort in %0d cycles", g, step, cycle, delay));
+  clk_wait(delay);
+  bist_write(REG_RUN_CTRL, 32'd1 << RUN_CTRL_ABORT_ALL_BIT);
+  bist_wait_idle(script_run_limit);
+  clk_wait(4);
+  check_eq($sformatf("test_active of memory %0d after the abort", g), test_active[g], 1'b0);
+endtask
+
+// Every fail cell of the model is on a row or an I/O that a spare in service serves
+task automatic check_cover(input integer g, input string tokens[$]);
+  logic [63:0] fields;
+  logic [31:0] data;
+  integer count;
+  integer row;
+  integer io;
+  integer missed;
+  bit covered;
+  bist_read(REG_RESULT0 + g / 8, data);
+  if (result_of(data, g) != RES_REPAIRED) return;
+  fields = port_fields(g);
+  count = tokens[2].atoi();
+  if (tokens.size() != 3 + 2 * count) begin
+    fail($sformatf("bad cells record of memory %0d", g));
+    return;
+  end
+  missed = 0;
+  for (int n = 0; n < count; n = n + 1) begin
+    row = tokens[3+2*n].atohex();
+    io = tokens[4+2*n].atoi();
+    covered = 1'b0;
+    for (int s = 0; s < 2; s = s + 1)
+      if (fields[16*s+RDATA_VALID_BIT] && fields[16*s+:9] == row) covered = 1'b1;
+    for (int s = 2; s < 4; s = s + 1)
+      if (fields[16*s+RDATA_VALID_BIT] && fields[16*s+:7] == io) covered = 1'b1;
+    if (!covered) begin
+      missed = missed + 1;
+      if (missed <= 4) fail($sformatf("memory %0d fail cell row %0d I/O %0d not covered by its repair ports", g, row, io));
+    end
+  end
+  note($sformatf("memory %0d repair covers %0d of %0d fail cells", g, count - missed, count));
+endtask
+
+task automatic check_segment(input integer g, input string tokens[$]);
+  logic [63:0] expected;
+  logic [63:0] seen;
+  for (int s = 0; s < SPARE_FIELDS; s = s + 1) expected[16*s+:16] = tokens[2+s].atohex();
+  read_segment(g, seen);
+  check_eq($sformatf("REPAIR_DATA of memory %0d", g), seen, expected);
+  check_eq($sformatf("repair ports of memory %0d", g), in_service(port_fields(g)), in_service(expected));
+endtask
+
+task automatic check_image(input string tokens[$]);
+  bit expected[0:FUSE_BITS-1];
+  integer count;
+  integer wrong;
+  for (int n = 0; n < FUSE_BITS; n = n + 1) expected[n] = 1'b0;
+  count = tokens[1].atoi();
+  for (int n = 0; n < count; n = n + 1) expected[tokens[2+n].atoi()] = 1'b1;
+  wrong = 0;
+  for (int n = 0; n < FUSE_BITS; n = n + 1)
+    if (u_efuse.fuse[n] !== expected[n]) begin
+      wrong = wrong + 1;
+      if (wrong <= 4) fail($sformatf("fuse bit %0d reads %0d, the model expects %0d", n, u_efuse.fuse[n], expected[n]));
+    end
+  note($sformatf("FIGURE fuse array: %0d bits blown, %0d differ from the model", u_efuse.count_ones(), wrong));
+endtask
+
+task automatic check_fuse_status(input string tokens[$]);
+  logic [31:0] data;
+  bist_read(REG_FUSE_STATUS, data);
+  note($sformatf("FUSE_STATUS 0x%08h, %0d fuse bits used", data, data[FSTAT_USED_LSB+:FUSE_USED_W]));
+  check_eq("FUSE_STATUS.USED", data[FSTAT_USED_LSB+:FUSE_USED_W], tokens[1].atoi());
+  check_eq("FUSE_STATUS.NO_ROOM", data[FSTAT_NO_ROOM_BIT], tokens[2].atoi());
+  check_eq("FUSE_STATUS.VERIFY_ERR", data[FSTAT_VERIFY_ERR_BIT], tokens[3].atoi());
+  check_eq("FUSE_STATUS.BAD_INDEX", data[FSTAT_BAD_INDEX_BIT], tokens[4].atoi());
+  check_eq("FUSE_STATUS.SKIPPED", data[FSTAT_SKIPPED_BIT], tokens[5].atoi());
+endtask
+
+task automatic check_bound(input integer g, input integer runs, input longint bound);
+  if (repair_window[g] < 0) fail($sformatf("no repair phase seen on memory %0d", g));
+  else begin
+    $display("FIGURE repair phase %s memory %0d (%s): %0d cycles, bound %0d for %0d runs", test_name, g,
+             shape_name(mem_shape(g)), repair_window[g], bound, runs);
+    if (repair_window[g] > bound) fail($sformatf("repair phase of memory %0d took %0d cycles, bound %0d", g, repair_window[g], bound));
+  end
+endtask
+
+// Wait for the programming's pulses, then assert rst_n just after one ends
+task automatic program_torn(input integer pulses);
+  integer target;
+  longint start;
+  target = u_efuse.pulses + pulses;
+  fuse_program();
+  start = cycle;
+  while (u_efuse.pulses < target && cycle - start < 100000) @(posedge clk);
+  if (u_efuse.pulses < target) fail($sformatf("only %0d of %0d program pulses seen", u_efuse.pulses - target + pulses, pulses));
+  @(negedge clk);
+  rst_n = 1'b0;
+  note($sformatf("rst_n after %0d program pulses, last bit %0d", pulses, u_efuse.pulse_log[$]));
+  clk_wait(4);
+  @(negedge clk);
+  rst_n = 1'b1;
+  wait_repair_ready(5000);
+endtask
+
+// A second rst_n pulse once the power-on load has read eight words, then an APB
+// access in the first cycle after its release
+task automatic reset_in_load();
+  logic [31:0] data;
+  integer target;
+  longint start;
+  core_reset(4);
+  target = u_efuse.reads + 8;
+  start = cycle;
+  while (u_efuse.reads < target && cycle - start < 2000) @(posedge clk);
+  if (u_efuse.reads < target) fail("power-on load read fewer than eight eFuse words");
+  check_eq("func_rst_n during the power-on load", func_rst_n, 1'b0);
+  note($sformatf("rst_n again after %0d eFuse reads of the power-on load", u_efuse.reads - target + 8));
+  @(negedge clk);
+  rst_n = 1'b0;
+  clk_wait(3);
+  @(negedge clk);
+  rst_n = 1'b1;
+  bist_read(REG_ID, data);
+  check_eq("ID read in the first cycle after rst_n", data, REG_ID_VALUE);
+  wait_repair_ready(5000);
+endtask
+
+// Start, FUSE_CTRL and REPAIR_SEL while the power-on load runs
+task automatic refuse_in_load();
+  logic [31:0] data;
+  logic [31:0] status;
+  bit error;
+  core_reset(4);
+  bist_access(1'b1, REG_RUN_CTRL, 32'd1 << RUN_CTRL_START_BIT, data, error);
+  check_eq("PSLVERR of a start during the power-on load", error, 1'b1);
+  bist_access(1'b1, REG_FUSE_CTRL, 32'd1 << FUSE_CTRL_PROGRAM_BIT, data, error);
+  check_eq("PSLVERR of FUSE_CTRL during the power-on load", error, 1'b1);
+  bist_access(1'b1, REG_REPAIR_SEL, 32'd1 << RSEL_GO_BIT, data, error);
+  check_eq("PSLVERR of REPAIR_SEL during the power-on load", error, 1'b1);
+  bist_read(REG_STATUS, status);
+  if (status[STATUS_REPAIR_READY_BIT]) fail("power-on load over before the refused requests were checked");
+  bist_read(REG_RUN_ERR, data);
+  check_eq("RUN_ERR of a start during the power-on load", data[2:0], 3'd2);
+  wait_repair_ready(5000);
+  bist_read(REG_STATUS, status);
+  check_eq("STATUS.BUSY after the refused start", status[STATUS_BUSY_LSB+:4], 4'd0);
+  check_eq("STATUS.FUSE_BUSY after the refused programming", status[STATUS_FUSE_BUSY_BIT], 1'b0);
+  check_eq("eFuse pulses after the refused programming", u_efuse.pulses, 0);
+endtask
+
+// FUSE_CTRL and REPAIR_SEL while a plain run is active
+task automatic refuse_in_run(input logic [63:0] mask);
+  logic [31:0] data;
+  logic [31:0] status;
+  bit error;
+  integer pulses;
+  pulses = u_efuse.pulses;
+  for (int c = 0; c < NC; c = c + 1) set_repair_bit(c, 1'b0);
+  bist_select(mask);
+  bist_start();
+  bist_access(1'b1, REG_FUSE_CTRL, 32'd1 << FUSE_CTRL_PROGRAM_BIT, data, error);
+  check_eq("PSLVERR of FUSE_CTRL during a run", error, 1'b1);
+  bist_access(1'b1, REG_REPAIR_SEL, 32'd1 << RSEL_GO_BIT, data, error);
+  check_eq("PSLVERR of REPAIR_SEL during a run", error, 1'b1);
+  bist_read(REG_STATUS, status);
+  if (status[STATUS_BUSY_LSB+:4] == 0) fail("run over before the refused requests were checked");
+  check_eq("STATUS.FUSE_BUSY during a run", status[STATUS_FUSE_BUSY_BIT], 1'b0);
+  bist_wait_idle(script_run_limit);
+  check_eq("eFuse pulses after the refused programming", u_efuse.pulses, pulses);
+endtask
+
+// Start, FUSE_CTRL and REPAIR_SEL while a programming runs
+task automatic refuse_in_program();
+  logic [31:0] data;
+  logic [31:0] status;
+  bit error;
+  fuse_program();
+  bist_access(1'b1, REG_RUN_CTRL, 32'd1 << RUN_CTRL_START_BIT, data, error);
+  check_eq("PSLVERR of a start during programming", error, 1'b1);
+  bist_read(REG_RUN_ERR, data);
+  check_eq("RUN_ERR of a start during programming", data[2:0], 3'd3);
+  bist_access(1'b1, REG_FUSE_CTRL, 32'd1 << FUSE_CTRL_PROGRAM_BIT, data, error);
+  check_eq("PSLVERR of FUSE_CTRL during programming", error, 1'b1);
+  bist_access(1'b1, REG_REPAIR_SEL, 32'd1 << RSEL_GO_BIT, data, error);
+  check_eq("PSLVERR of REPAIR_SEL during programming", error, 1'b1);
+  bist_read(REG_STATUS, status);
+  if (!status[STATUS_FUSE_BUSY_BIT]) fail("programming over before the refused requests were checked");
+  check_eq("STATUS.BUSY during programming", status[STATUS_BUSY_LSB+:4], 4'd0);
+  wait_fuse_idle(200000);
+endtask
+
+// Ports of every repairable memory stay as they were until traffic_stop
+bit traffic_stop;
+
+task automatic watch_ports(input string what);
+  logic [SPARE_FIELDS*16-1:0] held[0:63];
+  integer changes;
+  for (int g = 0; g < NM; g = g + 1) held[g] = in_service(port_fields(g));
+  changes = 0;
+  while (!traffic_stop) begin
+    @(posedge clk);
+    for (int g = 0; g < NM; g = g + 1)
+      if (in_service(port_fields(g)) !== held[g]) begin
+        changes = changes + 1;
+        if (changes <= 4) fail($sformatf("repair ports of memory %0d changed %s", g, what));
+        held[g] = in_service(port_fields(g));
+      end
+  end
+endtask
+
+// Functional traffic on one memory while stop is clear; an op that meets the
+// memory's isolation leaves its word unknown
+task automatic traffic(input integer g, input logic [MAX_AW-1:0] addresses[$], output integer ops,
+                       output integer isolated);
+  logic [MAX_DW-1:0] shadow[$];
+  bit known[$];
+  logic [MAX_DW-1:0] seen;
+  bit sec;
+  bit ded;
+  bit touched;
+  integer n;
+  ops = 0;
+  isolated = 0;
+  foreach (addresses[i]) begin
+    shadow.push_back(random_word(g));
+    known.push_back(1'b1);
+    func_write(g, addresses[i], shadow[i]);
+  end
+  while (!traffic_stop) begin
+    n = $urandom % addresses.size();
+    touched = test_active[g];
+    if ($urandom % 2) begin
+      shadow[n] = random_word(g);
+      func_write(g, addresses[n], shadow[n]);
+      touched = touched | test_active[g];
+      known[n] = !touched;
+    end else begin
+      func_read(g, addresses[n], seen, sec, ded);
+      touched = touched | test_active[g];
+      if (!touched && known[n])
+        check_eq($sformatf("memory %0d functional read of 0x%0h", g, addresses[n]), seen, shadow[n]);
+    end
+    if (touched) isolated = isolated + 1;
+    ops = ops + 1;
+  end
+  foreach (addresses[i]) begin
+    if (!known[i]) continue;
+    func_read(g, addresses[i], seen, sec, ded);
+    check_eq($sformatf("memory %0d read of 0x%0h after the traffic", g, addresses[i]), seen, shadow[i]);
+  end
+endtask
+
+task automatic run_with_traffic(input logic [63:0] mask, input bit repair, input integer g,
+                                input logic [MAX_AW-1:0] addresses[$]);
+  integer ops;
+  integer isolated;
+  for (int c = 0; c < NC; c = c + 1) set_repair_bit(c, repair);
+  bist_select(mask);
+  window_arm = window_arm + 1;
+  clk_wait(2);
+  traffic_stop = 1'b0;
+  bist_start();
+  fork
+    begin
+      bist_wait_idle(script_run_limit);
+      traffic_stop = 1'b1;
+    end
+    traffic(g, addresses, ops, isolated);
+    watch_ports("during a run that does not select it");
+  join
+  note($sformatf("%0d functional operations on memory %0d during the run", ops, g));
+  check_eq($sformatf("ops of memory %0d that met its isolation", g), isolated, 0);
+  if (ops < 8) fail("too little functional traffic during the run");
+  clk_wait(4);
+endtask
+
+task automatic program_with_traffic(input integer memories[$]);
+  integer ops[0:1];
+  integer isolated[0:1];
+  logic [MAX_AW-1:0] chosen[0:1][$];
+  if (memories.size() != 2) begin
+    fail("programming traffic needs two memories");
+    return;
+  end
+  for (int m = 0; m < 2; m = m + 1)
+    for (int i = 0; i < 8; i = i + 1) chosen[m].push_back($urandom % memory_words(memories[m]));
+  traffic_stop = 1'b0;
+  fuse_program();
+  fork
+    begin
+      wait_fuse_idle(200000);
+      traffic_stop = 1'b1;
+    end
+    watch_ports("during programming");
+    traffic(memories[0], chosen[0], ops[0], isolated[0]);
+    traffic(memories[1], chosen[1], ops[1], isolated[1]);
+  join
+  for (int m = 0; m < 2; m = m + 1) begin
+    note($sformatf("%0d functional operations on memory %0d during programming, %0d met its isolation", ops[m],
+                   memories[m], isolated[m]));
+    if (ops[m] < 8) fail($sformatf("too little functional traffic on memory %0d", memories[m]));
+  end
+endtask
+
+// trst_n or WRSTN of cluster 0 during a programming, then an access in the first cycle after it
+task automatic program_under(input string domain);
+  logic [JTAG_MAX-1:0] out;
+  logic [WIR_W-1:0] captured;
+  integer target;
+  longint start;
+  fuse_program();
+  target = u_efuse.pulses + 3;
+  start = cycle;
+  while (u_efuse.pulses < target && cycle - start < 100000) @(posedge clk);
+  if (domain == "trst") begin
+    note("trst_n during programming");
+    tap_reset();
+    jtag_reset_tms();
+    jtag_dr(32, '0, out);
+    check_eq("IDCODE after trst_n during programming", out[31:0], IDCODE);
+  end else begin
+    note("WRSTN of cluster 0 during programming");
+    wsp_reset(0);
+    wsp_wir(0, WIR_BYPASS, captured);
+    check_eq("WIR captured after WRSTN during programming", captured, WIR_BYPASS);
+  end
+  wait_fuse_idle(200000);
+endtask
+
+task automatic script_step(input string line);
+  string tokens[$];
+  logic [63:0] target;
+  logic [31:0] data;
+  logic [MAX_AW-1:0] addresses[$];
+  integer memories[$];
+  split_tokens(line, tokens);
+  if (tokens.size() == 0 || tokens[0].substr(0, 0) == "#") return;
+  case (tokens[0])
+    "preload": for (int n = 0; n < tokens[1].atoi(); n = n + 1) u_efuse.blow(tokens[2+n].atoi());
+    "stuck_fuse": u_efuse.set_stuck(tokens[1].atoi());
+    "reset": begin
+      note("core reset and power-on load");
+      pulse_core_reset();
+    end
+    "load": script_load(tokens[1].atoi());
+    "ctrl": repair_configure(tokens[1].atoi(), tokens[2].atoi(), tokens[3].atoi(), tokens[4].atoi(), tokens[5].atoi() != 0);
+    "run": begin
+      if (tokens[2] == "1") note($sformatf("run of memories 0x%s with repair", tokens[1]));
+      else note($sformatf("run of memories 0x%s", tokens[1]));
+      script_run(tokens[1].atohex(), tokens[2] == "1");
+    end
+    "run_traffic": begin
+      addresses = {};
+      for (int n = 4; n < tokens.size(); n = n + 1) addresses.push_back(tokens[n].atohex());
+      note($sformatf("run of memories 0x%s beside traffic on memory %s", tokens[1], tokens[3]));
+      run_with_traffic(tokens[1].atohex(), tokens[2] == "1", tokens[3].atoi(), addresses);
+    end
+    "refuse_in_load": begin
+      note("requests refused during the power-on load");
+      refuse_in_load();
+    end
+    "reset_in_load": begin
+      note("rst_n again during the power-on load");
+      reset_in_load();
+    end
+    "refuse_in_run": begin
+      note("requests refused during a run");
+      refuse_in_run(tokens[1].atohex());
+    end
+    "refuse_in_program": begin
+      note("requests refused during programming");
+      refuse_in_program();
+    end
+    "program_traffic": begin
+      memories = {};
+      for (int n = 1; n < tokens.size(); n = n + 1) memories.push_back(tokens[n].atoi());
+      note("fuse programming beside functional traffic");
+      program_with_traffic(memories);
+    end
+    "program_under": program_under(tokens[1]);
+    "run_abort": begin
+      for (int s = 0; s < SPARE_FIELDS; s = s + 1) target[16*s+:16] = tokens[5+s].atohex();
+      note($sformatf("repair of memory %s aborted in its %s step", tokens[2], tokens[3]));
+      script_run_abort(tokens[1].atohex(), tokens[2].atoi(), tokens[3], tokens[4].atoi(), target);
+    end
+    "expect": check_result(tokens[1].atoi(), tokens[2].atoi());
+    "status": begin
+      bist_read(controller_register(tokens[1].atoi(), CREG_REPAIR_STATUS), data);
+      note($sformatf("controller %s REPAIR_STATUS 0x%08h", tokens[1], data));
+      check_eq($sformatf("controller %s REPAIR_STATUS", tokens[1]), data,
+               tokens[2].atoi() << RSTAT_MEM_LSB | tokens[3].atoi() << RSTAT_OUTCOME_LSB | tokens[4].atohex() << RSTAT_NEW_LSB |
+               tokens[5].atohex() << RSTAT_BAD_LSB | tokens[6].atohex() << RSTAT_SUPERSEDED_LSB);
+    end
+    "cells": check_cover(tokens[1].atoi(), tokens);
+    "segment": check_segment(tokens[1].atoi(), tokens);
+    "bound": check_bound(tokens[1].atoi(), tokens[2].atoi(), tokens[3].atoi());
+    "irq": begin
+      bist_read(REG_IRQ_STATUS, data);
+      check_eq($sformatf("IRQ_STATUS under mask 0x%s", tokens[1]), data & tokens[1].atohex(), tokens[2].atohex());
+    end
+    "end_run": check_eq("test_active after the run", test_active, '0);
+    "program": begin
+      note("fuse programming");
+      fuse_program();
+      wait_fuse_idle(200000);
+    end
+    "program_torn": program_torn(tokens[1].atoi());
+    "fuse": check_fuse_status(tokens);
+    "fuse_verify_error": begin
+      bist_read(REG_FUSE_STATUS, data);
+      note($sformatf("FUSE_STATUS 0x%08h", data));
+      check_eq("FUSE_STATUS.VERIFY_ERR", data[FSTAT_VERIFY_ERR_BIT], 1'b1);
+      check_eq("FUSE_STATUS.NO_ROOM", data[FSTAT_NO_ROOM_BIT], 1'b0);
+    end
+    "image": check_image(tokens);
+    "done": note($sformatf("%s done, %0d errors so far", script_file, errors));
+    default: fail($sformatf("unknown step in %s: %s", script_file, line));
+  endcase
+endtask
+
+task automatic script_run_file(input string file);
+  integer fd;
+  integer n;
+  integer g;
+  bit in_steps;
+  string line;
+  string tokens[$];
+  script_file = file;
+  script_memories_with_faults = {};
+  script_transient = {};
+  if (!$value$plusargs("RUN_LIMIT=%d", script_run_limit)) script_run_limit = 4000000;
+  fd = $fopen(file, "r");
+  if (fd == 0) begin
+    fail($sformatf("cannot open script %s", file));
+    return;
+  end
+  note($sformatf("script %s", file));
+  in_steps = 1'b0;
+  while ($fgets(line, fd) > 0) begin
+    if (in_steps) script_step(line);
+    else begin
+      split_tokens(line, tokens);
+      if (tokens.size() == 0 || tokens[0].substr(0, 0) == "#") continue;
+      case (tokens[0])
+        "build": if (tokens[1] != scenario_build_name()) fail($sformatf("%s needs the %s build", file, tokens[1]));
+        "phase": ;
+        "fault": begin
+          g = tokens[1].atoi();
+          if (g >= NM) fail($sformatf("fault line for a memory this build lacks: %s", line));
+          else if (!(g inside {script_memories_with_faults})) script_memories_with_faults.push_back(g);
+        end
+        "transient": script_transient.push_back(tokens[1].atoi());
+        "steps": in_steps = 1'b1;
+        default: fail($sformatf("unknown record in %s: %s", file, line));
+      endcase
+    end
+  end
+  $fclose(fd);
+  if (!in_steps) fail($sformatf("%s has no steps", file));
+endtask
+
+task automatic test_repair_script();
+  string file;
+  if (!$value$plusargs("SCRIPT=%s", file)) begin
+    fail("no +SCRIPT=file given");
+    return;
+  end
+  script_run_file(file);
+endtask
+
+// Dispatcher
+
+task automatic run_repair_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "repair_script": test_repair_script();
+    default: found = 1'b0;
+  endcase
+endtask
