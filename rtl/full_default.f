@@ -24,6 +24,7 @@ rtl/bist/wm_addr_gen.v
 rtl/bist/wm_march_engine.v
 rtl/bist/wm_lag.v
 rtl/bist/wm_diag.v
+rtl/bist/wm_repair_seq.v
 rtl/bist/wm_ctrl.v
 // collar
 rtl/collar/wm_spine.v

@@ -36,6 +36,7 @@
 #define WM_READOUT_CTRL_OFFSET(c) (WM_CTRL_BASE(c) + 0x1Cu)
 #define WM_READOUT_DATA_OFFSET(c) (WM_CTRL_BASE(c) + 0x20u)
 #define WM_CTRL_STATUS_OFFSET(c)  (WM_CTRL_BASE(c) + 0x24u)
+#define WM_REPAIR_STATUS_OFFSET(c) (WM_CTRL_BASE(c) + 0x28u)
 
 #define WM_MAX_CLUSTERS         4u
 #define WM_MAX_MEMS             64u
@@ -61,6 +62,7 @@
 #define WM_READOUT_CTRL_RESET   0x00000000u
 #define WM_READOUT_DATA_RESET   0x00000000u
 #define WM_CTRL_STATUS_RESET    0x00000000u
+#define WM_REPAIR_STATUS_RESET  0x00000000u
 
 /* BUILD fields */
 #define WM_BUILD_NUM_CLUSTERS_SHIFT 0u
@@ -126,6 +128,8 @@
 #define WM_RESULT_ABORTED       5u
 #define WM_RESULT_QUEUED        6u
 #define WM_RESULT_TESTING       7u
+#define WM_RESULT_FAIL_NOT_REPRODUCED 10u
+#define WM_RESULT_NOT_REPRODUCED 0x8u
 
 /* PROG element fields */
 #define WM_PROG_MASK            0x000FFFFFu
@@ -150,6 +154,7 @@
 #define WM_CFG_STOP_AT_EN       0x00000800u
 #define WM_CFG_PAUSE_SHIFT_SHIFT 12u
 #define WM_CFG_PAUSE_SHIFT_MASK 0x0000F000u
+#define WM_CFG_REPAIR           0x00010000u
 
 /* CFG.ALGO values */
 #define WM_ALGO_MATS_PLUS       0u
@@ -217,5 +222,27 @@
 #define WM_STATE_PAUSE          4u
 #define WM_STATE_DRAIN          5u
 #define WM_STATE_STOPPED        6u
+#define WM_STATE_REPAIR         7u
+
+/* REPAIR_STATUS fields, spare masks with rows in bits 0 and 1, columns in bits 2 and 3 */
+#define WM_RSTAT_MEM_SHIFT      0u
+#define WM_RSTAT_MEM_MASK       0x0000000Fu
+#define WM_RSTAT_OUTCOME_SHIFT  4u
+#define WM_RSTAT_OUTCOME_MASK   0x00000070u
+#define WM_RSTAT_NEW_SHIFT      8u
+#define WM_RSTAT_NEW_MASK       0x00000F00u
+#define WM_RSTAT_BAD_SHIFT      12u
+#define WM_RSTAT_BAD_MASK       0x0000F000u
+#define WM_RSTAT_SUPERSEDED_SHIFT 16u
+#define WM_RSTAT_SUPERSEDED_MASK 0x000F0000u
+
+/* REPAIR_STATUS.OUTCOME values */
+#define WM_OUTCOME_NONE         0u
+#define WM_OUTCOME_REPAIRED     1u
+#define WM_OUTCOME_OVERFLOW     2u
+#define WM_OUTCOME_NO_COVER     3u
+#define WM_OUTCOME_VERIFY_FAIL  4u
+#define WM_OUTCOME_NOT_REPRODUCED 5u
+#define WM_OUTCOME_ABORTED      6u
 
 #endif /* WM_MBIST_REGS_H */

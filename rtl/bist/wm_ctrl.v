@@ -16,12 +16,14 @@ module wm_ctrl #(
     input  [ 15:0] cfg_pause,
     input  [ 15:0] cfg_diag_start,
     input  [ 18:0] cfg_stop_at,
+    input          cfg_repair,
     input          run_start,
     input          batch_start,
     input  [ 15:0] batch_mask,
     input          abort,
     input          hold,
     output         batch_done,
+    output         batch_checked,
     output [ 15:0] batch_fail,
     output         batch_early,
     output         list_stop,
@@ -55,13 +57,43 @@ module wm_ctrl #(
     input  [  3:0] readout_collar,
     input  [  1:0] readout_window,
     output         readout_busy,
-    output [ 31:0] readout_data
+    output [ 31:0] readout_data,
+    output         an_clear,
+    output [ 43:0] an_seg,
+    input  [ 43:0] an_tmap_seg,
+    input          an_has_unused,
+    output         an_spare_pass,
+    output         an_cell_valid,
+    output [  8:0] an_cell_row,
+    output [  6:0] an_cell_io,
+    input          an_overflow,
+    input          an_empty,
+    output         an_bira_start,
+    input          an_bira_busy,
+    input          an_bira_done,
+    input          an_bira_ok,
+    input  [ 43:0] an_new_seg,
+    input  [  3:0] an_new_mask,
+    input  [  3:0] an_bad_mask,
+    input  [  3:0] an_super_mask,
+    output         ch_req,
+    output         ch_write,
+    output [  3:0] ch_mem,
+    output [ 43:0] ch_wdata,
+    input          ch_ack,
+    input  [ 43:0] ch_rdata,
+    output         repair_report,
+    output [ 19:0] repair_status
 );
 
   `include "wm_shapes.vh"
+  `include "wm_opcodes.vh"
+  `include "wm_regmap.vh"
+  `include "wm_repair.vh"
 
   localparam integer AW = wm_shape_aw(SHAPE);
   localparam integer DW = wm_shape_dw(SHAPE);
+  localparam integer REPAIRABLE = wm_shape_repairable(SHAPE);
 
   // Narrow the collar vectors to the cluster
   reg [NMEM-1:0] ctrl_batch_mask;
@@ -89,6 +121,20 @@ module wm_ctrl #(
   wire            eng_stopped;
   wire            eng_done;
   wire [NMEM-1:0] eng_mask;
+  wire [     2:0] eng_state;
+  wire            eng_early;
+  wire [   127:0] diag_iosel;
+
+  // Repair phase controls, idle values where the shape has no spares
+  wire            seq_busy;
+  wire            seq_eng_start;
+  wire [NMEM-1:0] seq_eng_mask;
+  wire            seq_eng_keep;
+  wire            seq_eng_cmd_only;
+  wire            seq_eng_skip_walk;
+  wire            seq_eng_halt;
+  wire [   127:0] seq_iosel;
+  wire            eng_start = batch_start | seq_eng_start;
 
   wm_march_engine #(
       .SHAPE(SHAPE),
@@ -101,13 +147,16 @@ module wm_ctrl #(
       .cfg_algo       (cfg_algo),
       .cfg_order      (cfg_order),
       .cfg_bg         (cfg_bg),
-      .cfg_stop_at_en (cfg_stop_at_en),
+      .cfg_stop_at_en (cfg_stop_at_en & ~seq_busy),
       .cfg_pause_shift(cfg_pause_shift),
       .cfg_pause      (cfg_pause),
       .cfg_stop_at    (cfg_stop_at),
-      .batch_start    (batch_start),
-      .batch_mask     (ctrl_batch_mask),
-      .eng_stop_req   (abort | hold),
+      .batch_start    (eng_start),
+      .batch_mask     (seq_busy ? seq_eng_mask : ctrl_batch_mask),
+      .eng_keep       (seq_eng_keep),
+      .eng_cmd_only   (seq_eng_cmd_only),
+      .eng_skip_walk  (seq_eng_skip_walk),
+      .eng_stop_req   (abort | hold | seq_eng_halt),
       .eng_fill_stop  (eng_fill_stop),
       .fetch_req      (fetch_req),
       .fetch_addr     (fetch_addr),
@@ -119,13 +168,13 @@ module wm_ctrl #(
       .eng_x          (sp_x),
       .eng_y          (sp_y),
       .eng_busy       (eng_busy),
-      .eng_status     (state),
+      .eng_status     (eng_state),
       .eng_elem       (eng_elem),
       .eng_last_op    (eng_last_op),
       .eng_down       (eng_down),
       .eng_stopped    (eng_stopped),
       .eng_done       (eng_done),
-      .eng_early      (batch_early),
+      .eng_early      (eng_early),
       .eng_list_stop  (list_stop),
       .eng_mask       (eng_mask)
   );
@@ -144,7 +193,7 @@ module wm_ctrl #(
   ) u_lag (
       .clk         (clk),
       .rst_n       (rst_n),
-      .batch_start (batch_start),
+      .batch_start (eng_start),
       .cfg_order   (cfg_order),
       .eng_op      (eng_op),
       .eng_elem    (eng_elem),
@@ -174,7 +223,7 @@ module wm_ctrl #(
       .lag_elem        (lag_elem),
       .lag_op          (lag_op),
       .lag_addr        (lag_addr),
-      .lag_fail_map    (lag_fail_map),
+      .lag_fail_map    (lag_fail_map & {NMEM{~seq_busy}}),
       .ret_fail        (ctrl_ret_fail),
       .eng_stopped     (eng_stopped),
       .diag_fill_stop  (eng_fill_stop),
@@ -192,7 +241,7 @@ module wm_ctrl #(
       .readout_window  (readout_window),
       .readout_busy    (readout_busy),
       .readout_data    (readout_data),
-      .iosel           (iosel)
+      .iosel           (diag_iosel)
   );
 
   // Accumulate the per-memory result
@@ -207,13 +256,13 @@ module wm_ctrl #(
       ctrl_wrapper_abort_q <= 1'b0;
     end else begin
       if (batch_start && !eng_busy) ctrl_fail_q <= {NMEM{1'b0}};
-      else ctrl_fail_q <= ctrl_fail_q | lag_fail_map;
+      else if (!seq_busy) ctrl_fail_q <= ctrl_fail_q | lag_fail_map;
 
       if (run_start) ctrl_stopped_q <= 1'b0;
       else if (eng_stopped) ctrl_stopped_q <= 1'b1;
 
       if (run_start) ctrl_wrapper_abort_q <= 1'b0;
-      else if (hold && (eng_busy || abort)) ctrl_wrapper_abort_q <= 1'b1;
+      else if (hold && (eng_busy || seq_busy || abort)) ctrl_wrapper_abort_q <= 1'b1;
     end
   end
 
@@ -223,6 +272,101 @@ module wm_ctrl #(
     ctrl_fail_ext           = {MAX_MEMS{1'b0}};
     ctrl_fail_ext[NMEM-1:0] = ctrl_fail_q;
   end
+
+  // Repair the failing memories of a checked batch
+  wire seq_done;
+  wire seq_aborted;
+  wire ctrl_checked = eng_done & ~seq_busy;
+  wire ctrl_repair_next;
+
+  generate
+    if (REPAIRABLE != 0) begin : g_repair
+      wire seq_lag_fail = |lag_fail_map;
+
+      assign ctrl_repair_next = cfg_repair & ~eng_early & |ctrl_fail_q;
+
+      wm_repair_seq #(
+          .SHAPE(SHAPE),
+          .NMEM (NMEM),
+          .AW   (AW)
+      ) u_seq (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .run_start        (run_start),
+          .seq_go           (ctrl_checked & ctrl_repair_next),
+          .seq_fail_map     (ctrl_fail_q),
+          .seq_stop_req     (abort | hold),
+          .seq_eng_start    (seq_eng_start),
+          .seq_eng_mask     (seq_eng_mask),
+          .seq_eng_keep     (seq_eng_keep),
+          .seq_eng_cmd_only (seq_eng_cmd_only),
+          .seq_eng_skip_walk(seq_eng_skip_walk),
+          .seq_eng_halt     (seq_eng_halt),
+          .seq_iosel        (seq_iosel),
+          .eng_done         (eng_done),
+          .lag_fail         (seq_lag_fail),
+          .lag_addr         (lag_addr),
+          .an_clear         (an_clear),
+          .an_seg           (an_seg),
+          .an_tmap_seg      (an_tmap_seg),
+          .an_has_unused    (an_has_unused),
+          .an_spare_pass    (an_spare_pass),
+          .an_cell_valid    (an_cell_valid),
+          .an_cell_row      (an_cell_row),
+          .an_cell_io       (an_cell_io),
+          .an_overflow      (an_overflow),
+          .an_empty         (an_empty),
+          .an_bira_start    (an_bira_start),
+          .an_bira_busy     (an_bira_busy),
+          .an_bira_done     (an_bira_done),
+          .an_bira_ok       (an_bira_ok),
+          .an_new_seg       (an_new_seg),
+          .an_new_mask      (an_new_mask),
+          .an_bad_mask      (an_bad_mask),
+          .an_super_mask    (an_super_mask),
+          .ch_req           (ch_req),
+          .ch_write         (ch_write),
+          .ch_mem           (ch_mem),
+          .ch_wdata         (ch_wdata),
+          .ch_ack           (ch_ack),
+          .ch_rdata         (ch_rdata),
+          .seq_busy         (seq_busy),
+          .seq_done         (seq_done),
+          .seq_aborted      (seq_aborted),
+          .seq_report       (repair_report),
+          .seq_status       (repair_status)
+      );
+    end else begin : g_no_repair
+      wire seq_unused = |{cfg_repair, an_tmap_seg, an_has_unused, an_overflow, an_empty,
+          an_bira_busy, an_bira_done, an_bira_ok, an_new_seg, an_new_mask, an_bad_mask,
+          an_super_mask, ch_ack, ch_rdata};
+
+      assign ctrl_repair_next  = 1'b0;
+      assign seq_busy          = 1'b0;
+      assign seq_done          = 1'b0;
+      assign seq_aborted       = 1'b0;
+      assign seq_eng_start     = 1'b0;
+      assign seq_eng_mask      = {NMEM{1'b0}};
+      assign seq_eng_keep      = 1'b0;
+      assign seq_eng_cmd_only  = 1'b0;
+      assign seq_eng_skip_walk = 1'b0;
+      assign seq_eng_halt      = 1'b0;
+      assign seq_iosel         = {MAX_DW{1'b1}};
+      assign an_clear          = 1'b0;
+      assign an_seg            = {SEG_MAX_W{1'b0}};
+      assign an_spare_pass     = 1'b0;
+      assign an_cell_valid     = 1'b0;
+      assign an_cell_row       = {MAX_ROW_W{1'b0}};
+      assign an_cell_io        = {IO_IDX_W{1'b0}};
+      assign an_bira_start     = 1'b0;
+      assign ch_req            = 1'b0;
+      assign ch_write          = 1'b0;
+      assign ch_mem            = {CMD_IDX_W{1'b0}};
+      assign ch_wdata          = {SEG_MAX_W{1'b0}};
+      assign repair_report     = 1'b0;
+      assign repair_status     = 20'd0;
+    end
+  endgenerate
 
   // Drive the spine and status
   reg [MAX_AW-1:0] ctrl_addr_ext;
@@ -234,12 +378,16 @@ module wm_ctrl #(
 
   assign sp_op         = eng_op;
   assign sp_addr       = ctrl_addr_ext;
-  assign batch_done    = eng_done;
+  assign batch_done    = (ctrl_checked & ~ctrl_repair_next) | seq_done;
+  assign batch_checked = ctrl_checked & ctrl_repair_next;
   assign batch_fail    = ctrl_fail_ext;
-  assign busy          = eng_busy;
+  assign batch_early   = eng_early | seq_aborted;
+  assign busy          = eng_busy | seq_busy;
+  assign state         = seq_busy ? CST_REPAIR : eng_state;
   assign element       = eng_elem;
   assign wrapper_abort = ctrl_wrapper_abort_q;
   assign diag_stopped  = ctrl_stopped_q;
-  assign fail_evt      = eng_done & |ctrl_fail_q;
+  assign iosel         = diag_iosel & seq_iosel;
+  assign fail_evt      = ctrl_checked & |ctrl_fail_q;
 
 endmodule

@@ -17,6 +17,9 @@ module wm_march_engine #(
     input  [    18:0] cfg_stop_at,
     input             batch_start,
     input  [NMEM-1:0] batch_mask,
+    input             eng_keep,
+    input             eng_cmd_only,
+    input             eng_skip_walk,
     input             eng_stop_req,
     input             eng_fill_stop,
     output            fetch_req,
@@ -246,8 +249,9 @@ module wm_march_engine #(
   wire eng_elem_end = eng_run_end | eng_pause_done;
   wire eng_walk_end = eng_count_q == WALK_END;
   wire eng_walking = eng_in_setup & ~eng_walk_end;
+  wire eng_cmd_end = eng_in_setup & eng_walk_end & eng_cmd_only;
   wire eng_advance = ~eng_halt
-      & ((eng_elem_end & ~eng_cur_final_q) | eng_in_wait | (eng_in_setup & eng_walk_end));
+      & ((eng_elem_end & ~eng_cur_final_q) | eng_in_wait | (eng_in_setup & eng_walk_end & ~eng_cmd_only));
   wire eng_load = eng_advance & eng_next_valid_q;
   wire eng_load_run = eng_load & ~eng_next_pause;
 
@@ -263,6 +267,9 @@ module wm_march_engine #(
         if (eng_halt || (eng_elem_end && eng_cur_final_q)) begin
           eng_state_d = ENG_DRAIN;
           eng_cnt_d   = {CNT_W{1'b0}};
+        end else if (eng_cmd_end) begin
+          eng_state_d = eng_keep ? ENG_SETTLE : ENG_RELEASE;
+          eng_cnt_d   = {CNT_W{1'b0}};
         end else if (eng_stop_hit) begin
           eng_state_d = ENG_STOPPING;
           eng_cnt_d   = {CNT_W{1'b0}};
@@ -273,8 +280,12 @@ module wm_march_engine #(
         end
       end
       ENG_DRAIN: begin
-        if (eng_cnt_q == DRAIN_LAST) eng_state_d = ENG_RELEASE;
-        else eng_cnt_d = eng_cnt_q + 1'b1;
+        if (eng_cnt_q == DRAIN_LAST) begin
+          eng_state_d = eng_keep ? ENG_SETTLE : ENG_RELEASE;
+          eng_cnt_d   = {CNT_W{1'b0}};
+        end else begin
+          eng_cnt_d = eng_cnt_q + 1'b1;
+        end
       end
       ENG_RELEASE: begin
         eng_state_d = ENG_SETTLE;
@@ -335,7 +346,7 @@ module wm_march_engine #(
     eng_count_d  = eng_count_q + 1'b1;
     if (eng_start) begin
       eng_count_en = 1'b1;
-      eng_count_d  = {AW{1'b0}};
+      eng_count_d  = eng_skip_walk ? WALK_END : {AW{1'b0}};
     end else if (eng_walking) begin
       eng_count_en = 1'b1;
     end else if (eng_load_run) begin
@@ -384,7 +395,8 @@ module wm_march_engine #(
   );
 
   // Prefetch the next element
-  wire eng_fetch_req = eng_active & ~eng_next_valid_q & ~eng_fetch_wait_q & ~eng_fetch_end_q;
+  wire eng_fetch_req = eng_active & ~eng_cmd_only & ~eng_next_valid_q & ~eng_fetch_wait_q &
+      ~eng_fetch_end_q;
   wire eng_fetch_take = eng_fetch_req & fetch_gnt;
   wire eng_fetch_final = fetch_data[ELEM_LAST_BIT] | eng_fetch_store_end_q;
   reg [FETCH_ADDR_W-1:0] eng_fetch_base;

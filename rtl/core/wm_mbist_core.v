@@ -86,6 +86,7 @@ module wm_mbist_core (
   `include "wm_opcodes.vh"
   `include "wm_regmap.vh"
   `include "wm_cluster.vh"
+  `include "wm_repair.vh"
 
   localparam integer NC = NUM_CLUSTERS;
   localparam integer NM = wm_cl_total(CL_MEMS, NUM_CLUSTERS);
@@ -292,10 +293,15 @@ module wm_mbist_core (
   wire                      sched_aborted;
   wire [            NC-1:0] sched_done_evt;
   wire                      sched_fail_evt;
+  wire                      sched_unrep_evt;
   wire                      sched_abort_evt;
   wire [            NC-1:0] cl_hold;
 
   wire [         NC*16-1:0] ctrl_cfg;
+  wire [            NC-1:0] ctrl_repair;
+  wire [            NC-1:0] ctrl_batch_checked;
+  wire [            NC-1:0] ctrl_repair_report;
+  wire [         NC*20-1:0] ctrl_repair_status;
   wire [         NC*16-1:0] ctrl_pause;
   wire [         NC*16-1:0] ctrl_diag_start;
   wire [         NC*19-1:0] ctrl_stop_at;
@@ -482,6 +488,30 @@ module wm_mbist_core (
         wire [            15:0] cfg_s = ctrl_cfg[c*16+:16];
         wire                    ctrl_fetch_req;
         wire [FETCH_ADDR_W-1:0] ctrl_fetch_addr;
+        wire                    an_clear;
+        wire [   SEG_MAX_W-1:0] an_seg;
+        wire [   SEG_MAX_W-1:0] an_tmap_seg;
+        wire                    an_has_unused;
+        wire                    an_spare_pass;
+        wire                    an_cell_valid;
+        wire [   MAX_ROW_W-1:0] an_cell_row;
+        wire [    IO_IDX_W-1:0] an_cell_io;
+        wire                    an_overflow;
+        wire                    an_empty;
+        wire                    an_bira_start;
+        wire                    an_bira_busy;
+        wire                    an_bira_done;
+        wire                    an_bira_ok;
+        wire [   SEG_MAX_W-1:0] an_new_seg;
+        wire [  MAX_SPARES-1:0] an_new_mask;
+        wire [  MAX_SPARES-1:0] an_bad_mask;
+        wire [  MAX_SPARES-1:0] an_super_mask;
+        wire                    ctrl_ch_req;
+        wire                    ctrl_ch_write;
+        wire [   CMD_IDX_W-1:0] ctrl_ch_mem;
+        wire [   SEG_MAX_W-1:0] ctrl_ch_wdata;
+        wire                    ctrl_ch_ack = 1'b0;
+        wire [   SEG_MAX_W-1:0] ctrl_ch_rdata = {SEG_MAX_W{1'b0}};
 
         wm_ctrl #(
             .SHAPE(SHAPE),
@@ -499,12 +529,14 @@ module wm_mbist_core (
             .cfg_pause       (ctrl_pause[c*16+:16]),
             .cfg_diag_start  (ctrl_diag_start[c*16+:16]),
             .cfg_stop_at     (ctrl_stop_at[c*19+:19]),
+            .cfg_repair      (ctrl_repair[c]),
             .run_start       (run_start),
             .batch_start     (ctrl_batch_start[c]),
             .batch_mask      (ctrl_batch_mask[c*16+:16]),
             .abort           (ctrl_abort[c]),
             .hold            (cl_hold[c]),
             .batch_done      (ctrl_batch_done[c]),
+            .batch_checked   (ctrl_batch_checked[c]),
             .batch_fail      (ctrl_batch_fail[c*16+:16]),
             .batch_early     (ctrl_batch_early[c]),
             .list_stop       (ctrl_list_stop[c]),
@@ -538,8 +570,77 @@ module wm_mbist_core (
             .readout_collar  (ctrl_readout_collar[c*4+:4]),
             .readout_window  (ctrl_readout_window[c*2+:2]),
             .readout_busy    (ctrl_readout_busy[c]),
-            .readout_data    (ctrl_readout_data[c*32+:32])
+            .readout_data    (ctrl_readout_data[c*32+:32]),
+            .an_clear        (an_clear),
+            .an_seg          (an_seg),
+            .an_tmap_seg     (an_tmap_seg),
+            .an_has_unused   (an_has_unused),
+            .an_spare_pass   (an_spare_pass),
+            .an_cell_valid   (an_cell_valid),
+            .an_cell_row     (an_cell_row),
+            .an_cell_io      (an_cell_io),
+            .an_overflow     (an_overflow),
+            .an_empty        (an_empty),
+            .an_bira_start   (an_bira_start),
+            .an_bira_busy    (an_bira_busy),
+            .an_bira_done    (an_bira_done),
+            .an_bira_ok      (an_bira_ok),
+            .an_new_seg      (an_new_seg),
+            .an_new_mask     (an_new_mask),
+            .an_bad_mask     (an_bad_mask),
+            .an_super_mask   (an_super_mask),
+            .ch_req          (ctrl_ch_req),
+            .ch_write        (ctrl_ch_write),
+            .ch_mem          (ctrl_ch_mem),
+            .ch_wdata        (ctrl_ch_wdata),
+            .ch_ack          (ctrl_ch_ack),
+            .ch_rdata        (ctrl_ch_rdata),
+            .repair_report   (ctrl_repair_report[c]),
+            .repair_status   (ctrl_repair_status[c*20+:20])
         );
+
+        // Fail CAM and redundancy analysis beside the controller
+        if (wm_shape_repairable(SHAPE) != 0) begin : g_an
+          wm_repair_an #(
+              .SHAPE(SHAPE)
+          ) u_an (
+              .clk          (clk),
+              .rst_n        (srst_n),
+              .an_clear     (an_clear),
+              .an_seg       (an_seg),
+              .an_tmap_seg  (an_tmap_seg),
+              .an_has_unused(an_has_unused),
+              .an_spare_pass(an_spare_pass),
+              .an_cell_valid(an_cell_valid),
+              .an_cell_row  (an_cell_row),
+              .an_cell_io   (an_cell_io),
+              .an_overflow  (an_overflow),
+              .an_empty     (an_empty),
+              .an_bira_start(an_bira_start),
+              .an_bira_busy (an_bira_busy),
+              .an_bira_done (an_bira_done),
+              .an_bira_ok   (an_bira_ok),
+              .an_new_seg   (an_new_seg),
+              .an_new_mask  (an_new_mask),
+              .an_bad_mask  (an_bad_mask),
+              .an_super_mask(an_super_mask)
+          );
+        end else begin : g_no_an
+          wire an_unused = |{an_clear, an_seg, an_spare_pass, an_cell_valid, an_cell_row,
+              an_cell_io, an_bira_start};
+
+          assign an_tmap_seg   = {SEG_MAX_W{1'b0}};
+          assign an_has_unused = 1'b0;
+          assign an_overflow   = 1'b0;
+          assign an_empty      = 1'b0;
+          assign an_bira_busy  = 1'b0;
+          assign an_bira_done  = 1'b0;
+          assign an_bira_ok    = 1'b0;
+          assign an_new_seg    = {SEG_MAX_W{1'b0}};
+          assign an_new_mask   = {MAX_SPARES{1'b0}};
+          assign an_bad_mask   = {MAX_SPARES{1'b0}};
+          assign an_super_mask = {MAX_SPARES{1'b0}};
+        end
 
         assign fetch_req[c]                             = ctrl_fetch_req;
         assign fetch_addr[c*FETCH_ADDR_W+:FETCH_ADDR_W] = ctrl_fetch_addr;
@@ -729,9 +830,10 @@ module wm_mbist_core (
 
   // Register map
   wm_regmap #(
-      .NC     (NC),
-      .NM     (NM),
-      .CL_MEMS(CL_MEMS)
+      .NC      (NC),
+      .NM      (NM),
+      .CL_SHAPE(CL_SHAPE),
+      .CL_MEMS (CL_MEMS)
   ) u_regmap (
       .clk                 (clk),
       .rst_n               (srst_n),
@@ -753,6 +855,7 @@ module wm_mbist_core (
       .sched_aborted       (sched_aborted),
       .sched_done_evt      (sched_done_evt),
       .sched_fail_evt      (sched_fail_evt),
+      .sched_unrep_evt     (sched_unrep_evt),
       .sched_abort_evt     (sched_abort_evt),
       .repair_ready        (repair_ready_q),
       .fuse_busy           (1'b0),
@@ -764,6 +867,7 @@ module wm_mbist_core (
       .ps_raddr            (ps_raddr),
       .ps_rdata            (ps_rdata),
       .ctrl_cfg            (ctrl_cfg),
+      .ctrl_repair         (ctrl_repair),
       .ctrl_pause          (ctrl_pause),
       .ctrl_diag_start     (ctrl_diag_start),
       .ctrl_stop_at        (ctrl_stop_at),
@@ -785,14 +889,16 @@ module wm_mbist_core (
       .ctrl_state          (ctrl_state),
       .ctrl_element        (ctrl_element),
       .ctrl_wrapper_abort  (ctrl_wrapper_abort),
+      .ctrl_repair_status  (ctrl_repair_status),
       .irq                 (irq)
   );
 
   // Scheduler
   wm_sched #(
-      .NC     (NC),
-      .NM     (NM),
-      .CL_MEMS(CL_MEMS)
+      .NC      (NC),
+      .NM      (NM),
+      .CL_SHAPE(CL_SHAPE),
+      .CL_MEMS (CL_MEMS)
   ) u_sched (
       .clk             (clk),
       .rst_n           (srst_n),
@@ -804,9 +910,12 @@ module wm_mbist_core (
       .cfg_weight      (cfg_weight),
       .ctrl_busy       (ctrl_busy),
       .ctrl_batch_done (ctrl_batch_done),
+      .ctrl_checked    (ctrl_batch_checked),
       .ctrl_batch_fail (ctrl_batch_fail),
       .ctrl_batch_early(ctrl_batch_early),
       .ctrl_list_stop  (ctrl_list_stop),
+      .ctrl_report     (ctrl_repair_report),
+      .ctrl_report_data(ctrl_repair_status),
       .ctrl_batch_start(ctrl_batch_start),
       .ctrl_batch_mask (ctrl_batch_mask),
       .ctrl_abort      (ctrl_abort),
@@ -816,6 +925,7 @@ module wm_mbist_core (
       .sched_aborted   (sched_aborted),
       .sched_done_evt  (sched_done_evt),
       .sched_fail_evt  (sched_fail_evt),
+      .sched_unrep_evt (sched_unrep_evt),
       .sched_abort_evt (sched_abort_evt)
   );
 

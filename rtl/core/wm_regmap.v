@@ -1,9 +1,10 @@
 // Register map and arbiter
 
 module wm_regmap #(
-    parameter integer        NC      = 4,
-    parameter integer        NM      = 48,
-    parameter         [19:0] CL_MEMS = 20'h84108
+    parameter integer        NC       = 4,
+    parameter integer        NM       = 48,
+    parameter         [ 7:0] CL_SHAPE = 8'h90,
+    parameter         [19:0] CL_MEMS  = 20'h84108
 ) (
     input clk,
     input rst_n,
@@ -29,6 +30,7 @@ module wm_regmap #(
     input             sched_aborted,
     input  [  NC-1:0] sched_done_evt,
     input             sched_fail_evt,
+    input             sched_unrep_evt,
     input             sched_abort_evt,
     input             repair_ready,
     input             fuse_busy,
@@ -44,6 +46,7 @@ module wm_regmap #(
 
     // controllers
     output [NC*16-1:0] ctrl_cfg,
+    output [   NC-1:0] ctrl_repair,
     output [NC*16-1:0] ctrl_pause,
     output [NC*16-1:0] ctrl_diag_start,
     output [NC*19-1:0] ctrl_stop_at,
@@ -65,6 +68,7 @@ module wm_regmap #(
     input  [ NC*3-1:0] ctrl_state,
     input  [ NC*5-1:0] ctrl_element,
     input  [   NC-1:0] ctrl_wrapper_abort,
+    input  [NC*20-1:0] ctrl_repair_status,
 
     output irq
 );
@@ -73,6 +77,7 @@ module wm_regmap #(
   `include "wm_opcodes.vh"
   `include "wm_regmap.vh"
   `include "wm_cluster.vh"
+  `include "wm_repair.vh"
 
   localparam integer NUM_REQ = 5;
   localparam integer WEIGHT_WORDS = (NM * WEIGHT_W + 31) / 32;
@@ -126,7 +131,7 @@ module wm_regmap #(
   wire sel_weight_s = acc_in_glob_s & (acc_glob_s[5:3] == REG_WEIGHT0[5:3]);
   wire sel_result_s = acc_in_glob_s & (acc_glob_s[5:3] == REG_RESULT0[5:3]);
   wire sel_prog_s = acc_in_glob_s & acc_glob_s[5] & ~(acc_glob_s[4] & acc_glob_s[3]);
-  wire sel_ctrl_s = acc_in_ctrl_s & (acc_creg_s <= CREG_CTRL_STATUS);
+  wire sel_ctrl_s = acc_in_ctrl_s & (acc_creg_s <= CREG_REPAIR_STATUS);
 
   wire acc_mapped_s = sel_id_s | sel_build_s | sel_run_ctrl_s | sel_status_s | sel_run_err_s |
       sel_irq_status_s | sel_irq_enable_s | sel_budget_s | sel_run_sel_s | sel_weight_s |
@@ -135,7 +140,7 @@ module wm_regmap #(
   // Classify access type and protection
   wire creg_ro_s = (acc_creg_s == CREG_DIAG_HEAD) | (acc_creg_s == CREG_DIAG_MAP) |
       (acc_creg_s == CREG_DIAG_STATUS) | (acc_creg_s == CREG_READOUT_DATA) |
-      (acc_creg_s == CREG_CTRL_STATUS);
+      (acc_creg_s == CREG_CTRL_STATUS) | (acc_creg_s == CREG_REPAIR_STATUS);
   wire acc_ro_s = sel_id_s | sel_build_s | sel_status_s | sel_run_err_s | sel_result_s |
       (sel_ctrl_s & creg_ro_s);
   wire prot_p_s = sel_budget_s | sel_run_sel_s | sel_weight_s;
@@ -227,6 +232,7 @@ module wm_regmap #(
   assign overflow_any_s = ctrl_overflow_evt;
   assign irq_set_s = ({{(IRQ_W - 4) {1'b0}}, done_evt_all_s} << IRQ_DONE_LSB) |
       ({{(IRQ_W - 1) {1'b0}}, sched_fail_evt} << IRQ_FAIL_BIT) |
+      ({{(IRQ_W - 1) {1'b0}}, sched_unrep_evt} << IRQ_UNREPAIRABLE_BIT) |
       ({{(IRQ_W - 1) {1'b0}}, |overflow_any_s} << IRQ_OVERFLOW_BIT) |
       ({{(IRQ_W - 1) {1'b0}}, sched_abort_evt} << IRQ_ABORT_BIT);
 
@@ -326,12 +332,15 @@ module wm_regmap #(
       if (c < NC) begin : g_built
         localparam integer FIRST = wm_cl_first(CL_MEMS, c);
         localparam integer MEMS = wm_cl_mems(CL_MEMS, c);
+        localparam integer REPAIRABLE = wm_shape_repairable(wm_cl_shape(CL_SHAPE, c));
+        localparam integer CFG_STORE_W = (REPAIRABLE != 0) ? CFG_W : CFG_REPAIR_BIT;
 
         wire acc_this_s = sel_ctrl_s & (acc_ctrl_s == c);
         wire wr_ctrl_s = acc_write_s & acc_this_s & ~sched_busy[c];
         wire                 wr_readout_s = acc_write_s & acc_this_s & ctrl_diag_stopped[c] &
             ~ctrl_readout_busy[c] & (acc_creg_s == CREG_READOUT_CTRL);
-        wire [CFG_W-1:0] cfg_s;
+        reg [CFG_W-1:0] cfg_s;
+        wire [CFG_STORE_W-1:0] cfg_store_s;
         wire [15:0] pause_s;
         wire [15:0] diag_start_s;
         wire [STOP_AT_W-1:0] stop_at_s;
@@ -339,15 +348,21 @@ module wm_regmap #(
         wire [CST_W-1:0] state_s;
         reg [31:0] rdata_s;
 
+        // Store the repair bit only where the cluster has spares, elsewhere it reads 0
         wm_regmap_field #(
-            .WIDTH(CFG_W)
+            .WIDTH(CFG_STORE_W)
         ) u_cfg (
             .clk  (clk),
             .rst_n(rst_n),
             .en   (wr_ctrl_s & (acc_creg_s == CREG_CFG)),
-            .d    (load_clear_s[CFG_W-1:0]),
-            .q    (cfg_s)
+            .d    (load_clear_s[CFG_STORE_W-1:0]),
+            .q    (cfg_store_s)
         );
+
+        always @(*) begin
+          cfg_s                  = {CFG_W{1'b0}};
+          cfg_s[CFG_STORE_W-1:0] = cfg_store_s;
+        end
 
         wm_regmap_field #(
             .WIDTH(16)
@@ -389,7 +404,8 @@ module wm_regmap #(
             .q    (readout_s)
         );
 
-        assign ctrl_cfg[c*16+:16] = cfg_s;
+        assign ctrl_cfg[c*16+:16] = cfg_s[15:0];
+        assign ctrl_repair[c] = cfg_s[CFG_REPAIR_BIT];
         assign ctrl_pause[c*16+:16] = pause_s;
         assign ctrl_diag_start[c*16+:16] = diag_start_s;
         assign ctrl_stop_at[c*19+:19] = stop_at_s;
@@ -442,6 +458,7 @@ module wm_regmap #(
               rdata_s[CSTAT_BUSY_BIT]          = sched_busy[c];
               rdata_s[CSTAT_WRAPPER_ABORT_BIT] = ctrl_wrapper_abort[c];
             end
+            CREG_REPAIR_STATUS: rdata_s[19:0] = ctrl_repair_status[c*20+:20];
             default: rdata_s = 32'd0;
           endcase
         end

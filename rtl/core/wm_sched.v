@@ -1,9 +1,10 @@
 // Power-budget scheduler
 
 module wm_sched #(
-    parameter integer        NC      = 4,
-    parameter integer        NM      = 48,
-    parameter         [19:0] CL_MEMS = 20'h84108
+    parameter integer        NC       = 4,
+    parameter integer        NM       = 48,
+    parameter         [ 7:0] CL_SHAPE = 8'h90,
+    parameter         [19:0] CL_MEMS  = 20'h84108
 ) (
     input clk,
     input rst_n,
@@ -19,9 +20,12 @@ module wm_sched #(
     // controllers
     input  [   NC-1:0] ctrl_busy,
     input  [   NC-1:0] ctrl_batch_done,
+    input  [   NC-1:0] ctrl_checked,
     input  [NC*16-1:0] ctrl_batch_fail,
     input  [   NC-1:0] ctrl_batch_early,
     input  [   NC-1:0] ctrl_list_stop,
+    input  [   NC-1:0] ctrl_report,
+    input  [NC*20-1:0] ctrl_report_data,
     output [   NC-1:0] ctrl_batch_start,
     output [NC*16-1:0] ctrl_batch_mask,
     output [   NC-1:0] ctrl_abort,
@@ -33,12 +37,15 @@ module wm_sched #(
     output            sched_aborted,
     output [  NC-1:0] sched_done_evt,
     output            sched_fail_evt,
+    output            sched_unrep_evt,
     output            sched_abort_evt
 );
 
   `include "wm_shapes.vh"
   `include "wm_opcodes.vh"
   `include "wm_cluster.vh"
+  `include "wm_regmap.vh"
+  `include "wm_repair.vh"
 
   localparam integer SLOT_W = 2;
   localparam integer BATCH_W = 8;
@@ -96,6 +103,7 @@ module wm_sched #(
   wire [NC-1:0] abort_pending_s;
   wire [NC-1:0] abort_pending_d;
   wire [NC-1:0] fail_evt_s;
+  wire [NC-1:0] unrep_evt_s;
   wire [NC-1:0] abort_seen_s;
   reg           aborted_q;
 
@@ -106,6 +114,7 @@ module wm_sched #(
       if (c < NC) begin : g_built
         localparam integer FIRST = wm_cl_first(CL_MEMS, c);
         localparam integer MEMS = wm_cl_mems(CL_MEMS, c);
+        localparam integer REPAIRABLE = wm_shape_repairable(wm_cl_shape(CL_SHAPE, c));
 
         reg [1:0] state_q;
         reg [1:0] state_d;
@@ -147,6 +156,25 @@ module wm_sched #(
 
         // Report a fill stop as an abort, in STATUS.ABORTED and IRQ_STATUS.ABORT
         wire abort_any_s = abort_now_s | list_stop_s;
+
+        // Map the repair outcome of one memory to its result
+        wire checked_s = (state_q == ST_RUN) & ctrl_checked[c];
+        wire [3:0] report_mem_s = ctrl_report_data[c*20+RSTAT_MEM_LSB+:4];
+        wire [OUTCOME_W-1:0] outcome_s = ctrl_report_data[c*20+RSTAT_OUTCOME_LSB+:OUTCOME_W];
+        wire report_s = (state_q == ST_RUN) & ctrl_report[c];
+        wire not_reproduced_s = outcome_s == OUTCOME_NOT_REPRODUCED;
+        wire status_unused_s = |{ctrl_report_data[c*20+RSTAT_OUTCOME_LSB+OUTCOME_W+:1],
+            ctrl_report_data[c*20+RSTAT_NEW_LSB+:12]};
+        reg [RES_STORE_W-1:0] report_result_s;
+
+        always @(*) begin
+          case (outcome_s)
+            OUTCOME_REPAIRED:       report_result_s = RES_REPAIRED[RES_STORE_W-1:0];
+            OUTCOME_NOT_REPRODUCED: report_result_s = RES_FAIL[RES_STORE_W-1:0];
+            OUTCOME_ABORTED:        report_result_s = RES_ABORTED[RES_STORE_W-1:0];
+            default:                report_result_s = RES_UNREPAIRABLE[RES_STORE_W-1:0];
+          endcase
+        end
         wire change_s = run_start | admit_s | skip_s | end_queue_s;
 
         always @(*) begin
@@ -220,6 +248,7 @@ module wm_sched #(
         for (m = 0; m < MEMS; m = m + 1) begin : g_mem
           reg  [RES_STORE_W-1:0] result_q;
           wire                   cand_here_s = (cand_index_q == m);
+          wire                   report_here_s = testing_s[m] & report_s & (report_mem_s == m);
 
           assign queued_s[m]  = (result_q == RES_QUEUED[RES_STORE_W-1:0]);
           assign testing_s[m] = (result_q == RES_TESTING[RES_STORE_W-1:0]);
@@ -240,10 +269,31 @@ module wm_sched #(
               if (ctrl_batch_fail[c*16+m]) result_q <= RES_FAIL[RES_STORE_W-1:0];
               else if (ctrl_batch_early[c]) result_q <= RES_ABORTED[RES_STORE_W-1:0];
               else result_q <= RES_PASS[RES_STORE_W-1:0];
+            end else if (testing_s[m] & checked_s & ~ctrl_batch_fail[c*16+m]) begin
+              result_q <= RES_PASS[RES_STORE_W-1:0];
+            end else if (report_here_s) begin
+              result_q <= report_result_s;
             end
           end
 
-          assign sched_result[(FIRST+m)*RES_W+:RES_W] = {1'b0, result_q};
+          // Only memories with spares can end with the not-reproduced flag
+          if (REPAIRABLE != 0) begin : g_flag
+            reg flag_q;
+
+            always @(posedge clk or negedge rst_n) begin
+              if (!rst_n) begin
+                flag_q <= 1'b0;
+              end else if (run_start) begin
+                flag_q <= 1'b0;
+              end else if (report_here_s & not_reproduced_s) begin
+                flag_q <= 1'b1;
+              end
+            end
+
+            assign sched_result[(FIRST+m)*RES_W+:RES_W] = {flag_q, result_q};
+          end else begin : g_no_flag
+            assign sched_result[(FIRST+m)*RES_W+:RES_W] = {1'b0, result_q};
+          end
         end
 
         if (MEMS < 16) begin : g_pad
@@ -259,7 +309,9 @@ module wm_sched #(
         // can flag WRAPPER_ABORT while its engine is idle.
         assign ctrl_abort[c] = (run_abort[c] & (state_q == ST_RUN)) | (cl_hold[c] & abort_now_s);
 
-        assign fail_evt_s[c] = batch_end_s & (|(testing_s & ctrl_batch_fail[c*16+:MEMS]));
+        assign fail_evt_s[c] = (batch_end_s & (|(testing_s & ctrl_batch_fail[c*16+:MEMS]))) |
+            (report_s & not_reproduced_s);
+        assign unrep_evt_s[c] = report_s & (report_result_s == RES_UNREPAIRABLE[RES_STORE_W-1:0]);
         assign abort_pending_s[c] = abort_q;
         assign abort_pending_d[c] = ~run_start & (state_d != ST_IDLE) & (abort_q | abort_any_s);
         assign abort_seen_s[c] = abort_any_s;
@@ -295,5 +347,6 @@ module wm_sched #(
   assign sched_aborted   = aborted_q;
   assign sched_abort_evt = ((|abort_pending_s) | (|abort_seen_s)) & ~(|abort_pending_d);
   assign sched_fail_evt  = |fail_evt_s;
+  assign sched_unrep_evt = |unrep_evt_s;
 
 endmodule

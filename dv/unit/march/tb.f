@@ -5,6 +5,7 @@ rtl/bist/wm_addr_gen.v
 rtl/bist/wm_march_engine.v
 rtl/bist/wm_lag.v
 rtl/bist/wm_diag.v
+rtl/bist/wm_repair_seq.v
 rtl/bist/wm_ctrl.v
 rtl/bist/wm_prog_store.v
 dv/sva/wm_bist_sva.sv
