@@ -25,6 +25,8 @@ rtl/bist/wm_march_engine.v
 rtl/bist/wm_lag.v
 rtl/bist/wm_diag.v
 rtl/bist/wm_ctrl.v
+// repair
+rtl/repair/wm_repair_chain.v
 // collar
 rtl/collar/wm_spine.v
 rtl/collar/wm_secded_enc.v

@@ -84,7 +84,7 @@ endfunction
 function integer wm_shape_repairable;
   input integer shape;
   begin
-    wm_shape_repairable = (wm_shape_spare_rows(shape) + wm_shape_spare_cols(shape)) > 0;
+    wm_shape_repairable = (wm_shape_spare_rows(shape) + wm_shape_spare_cols(shape)) > 0 ? 1 : 0;
   end
 endfunction
 

@@ -1,0 +1,190 @@
+// Repair chain of one cluster
+
+module wm_repair_chain (
+    clk,
+    rst_n,
+    ch_req,
+    ch_write,
+    ch_mem,
+    ch_wdata,
+    ch_ack,
+    ch_rdata,
+    ch_iso,
+    ch_seg
+);
+
+  parameter integer SHAPE = 0;
+  parameter integer NMEM = 8;
+
+  `include "wm_shapes.vh"
+  `include "wm_opcodes.vh"
+  `include "wm_repair.vh"
+
+  localparam integer SEG_W = wm_seg_w(SHAPE);
+  localparam integer LAST = NMEM - 1;
+  localparam [CMD_IDX_W-1:0] LAST_MEM = LAST[CMD_IDX_W-1:0];
+
+  localparam integer ROT_W = 2;
+  localparam [ROT_W-1:0] ROT_IDLE = 2'd0;
+  localparam [ROT_W-1:0] ROT_PRIME = 2'd1;
+  localparam [ROT_W-1:0] ROT_WALK = 2'd2;
+  localparam [ROT_W-1:0] ROT_CLOSE = 2'd3;
+
+  input clk;
+  input rst_n;
+  input ch_req;
+  input ch_write;
+  input [CMD_IDX_W-1:0] ch_mem;
+  input [SEG_MAX_W-1:0] ch_wdata;
+  output ch_ack;
+  output [SEG_MAX_W-1:0] ch_rdata;
+  input [NMEM-1:0] ch_iso;
+  output [NMEM*SEG_MAX_W-1:0] ch_seg;
+
+  reg     [     ROT_W-1:0] rot_state_q;
+  reg                      rot_ack_q;
+  reg     [ CMD_IDX_W-1:0] rot_cursor_q;
+  reg     [ CMD_IDX_W-1:0] rot_mem_q;
+  reg                      rot_write_q;
+  reg                      rot_window_hit_q;
+  reg     [      NMEM-1:0] rot_inc_q;
+  wire    [  MAX_MEMS-1:0] rot_target;
+  wire                     rot_start;
+  wire                     rot_shift;
+  wire    [NMEM*SEG_W-1:0] seg_q;
+  reg     [NMEM*SEG_W-1:0] seg_link;
+  wire    [     SEG_W-1:0] chain_out;
+  wire    [     SEG_W-1:0] chain_top;
+  wire    [     SEG_W-1:0] window_q;
+  wire    [  MAX_MEMS-1:0] iso_pad;
+  wire    [  MAX_MEMS-1:0] inc_pad;
+  integer                  link;
+
+  // Widen the memory vectors to the index range
+  generate
+    if (NMEM < MAX_MEMS) begin : g_idx_pad
+      assign iso_pad = {{(MAX_MEMS - NMEM) {1'b0}}, ch_iso};
+      assign inc_pad = {{(MAX_MEMS - NMEM) {1'b0}}, rot_inc_q};
+      wire [MAX_MEMS-NMEM-1:0] target_unused = rot_target[MAX_MEMS-1:NMEM];
+    end else begin : g_idx_full
+      assign iso_pad = ch_iso;
+      assign inc_pad = rot_inc_q;
+    end
+  endgenerate
+
+  // Start once the target memory is isolated
+  assign rot_start  = ch_req && rot_state_q == ROT_IDLE && !rot_ack_q && iso_pad[ch_mem];
+
+  assign rot_target = {{(MAX_MEMS - 1) {1'b0}}, 1'b1} << ch_mem;
+
+  // Rotation control
+  // The window is one more place in the ring, so a rotation is one shift per included segment
+  // and one more. The cursor walks every memory and shifts at each included one, which puts the
+  // segment of the memory under the cursor at the chain output as the cursor reaches it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_state_q      <= ROT_IDLE;
+      rot_ack_q        <= 1'b0;
+      rot_cursor_q     <= {CMD_IDX_W{1'b0}};
+      rot_mem_q        <= {CMD_IDX_W{1'b0}};
+      rot_write_q      <= 1'b0;
+      rot_window_hit_q <= 1'b0;
+      rot_inc_q        <= {NMEM{1'b0}};
+    end else begin
+      rot_ack_q <= rot_state_q == ROT_CLOSE;
+      if (rot_shift) rot_window_hit_q <= rot_state_q == ROT_WALK && rot_cursor_q == rot_mem_q;
+
+      case (rot_state_q)
+        ROT_IDLE: begin
+          if (rot_start) begin
+            rot_state_q <= ROT_PRIME;
+            rot_mem_q   <= ch_mem;
+            rot_write_q <= ch_write;
+            rot_inc_q   <= rot_target[NMEM-1:0];
+          end
+        end
+        ROT_PRIME: begin
+          rot_state_q  <= ROT_WALK;
+          rot_cursor_q <= {CMD_IDX_W{1'b0}};
+          rot_inc_q    <= rot_inc_q | ch_iso;
+        end
+        ROT_WALK: begin
+          if (rot_cursor_q == LAST_MEM) rot_state_q <= ROT_CLOSE;
+          rot_cursor_q <= rot_cursor_q + 1'b1;
+        end
+        default: begin
+          rot_state_q <= ROT_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign rot_shift = (rot_state_q == ROT_WALK && inc_pad[rot_cursor_q]) || rot_state_q == ROT_CLOSE;
+
+  // Bypass memories left out of the rotation
+  // Link m is the value that enters segment m, from the nearest included segment above it.
+  always @(*) begin
+    seg_link[LAST*SEG_W+:SEG_W] = chain_top;
+    for (link = LAST - 1; link >= 0; link = link - 1) begin
+      seg_link[link*SEG_W+:SEG_W] = rot_inc_q[link+1] ? seg_q[(link+1)*SEG_W+:SEG_W] :
+          seg_link[(link+1)*SEG_W+:SEG_W];
+    end
+  end
+
+  genvar m;
+  generate
+    for (m = 0; m < NMEM; m = m + 1) begin : g_seg
+      // Hold segments outside the rotation by their clock
+      wm_gated_reg #(
+          .WIDTH    (SEG_W),
+          .HAS_RESET(1)
+      ) u_seg (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (rot_shift && rot_inc_q[m]),
+          .d    (seg_link[m*SEG_W+:SEG_W]),
+          .q    (seg_q[m*SEG_W+:SEG_W])
+      );
+
+      if (SEG_W < SEG_MAX_W) begin : g_pad
+        assign ch_seg[m*SEG_MAX_W+:SEG_MAX_W] = {
+          {(SEG_MAX_W - SEG_W) {1'b0}}, seg_q[m*SEG_W+:SEG_W]
+        };
+      end else begin : g_full
+        assign ch_seg[m*SEG_MAX_W+:SEG_MAX_W] = seg_q[m*SEG_W+:SEG_W];
+      end
+    end
+  endgenerate
+
+  assign chain_out = rot_inc_q[0] ? seg_q[SEG_W-1:0] : seg_link[SEG_W-1:0];
+
+  // Merge the write as the target leaves the window
+  assign chain_top = (rot_window_hit_q && rot_write_q) ? ch_wdata[SEG_W-1:0] : window_q;
+
+  // Merge window
+  // The prime step copies the target alone into the window. That copy rides the rotation as the
+  // ring's spare place and is back in the window at the end, so the window returns the segment
+  // as it was before the access.
+  wm_gated_reg #(
+      .WIDTH    (SEG_W),
+      .HAS_RESET(0)
+  ) u_window (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (rot_state_q == ROT_PRIME || rot_shift),
+      .d    (chain_out),
+      .q    (window_q)
+  );
+
+  assign ch_ack = rot_ack_q;
+
+  generate
+    if (SEG_W < SEG_MAX_W) begin : g_rdata_pad
+      assign ch_rdata = {{(SEG_MAX_W - SEG_W) {1'b0}}, window_q};
+      wire [SEG_MAX_W-SEG_W-1:0] wdata_unused = ch_wdata[SEG_MAX_W-1:SEG_W];
+    end else begin : g_rdata_full
+      assign ch_rdata = window_q;
+    end
+  endgenerate
+
+endmodule
