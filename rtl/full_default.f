@@ -24,6 +24,7 @@ rtl/bist/wm_addr_gen.v
 rtl/bist/wm_march_engine.v
 rtl/bist/wm_lag.v
 rtl/bist/wm_diag.v
+rtl/bist/wm_repair_seq.v
 rtl/bist/wm_ctrl.v
 // repair
 rtl/repair/wm_fail_cam.v
@@ -31,6 +32,7 @@ rtl/repair/wm_spare_rec.v
 rtl/repair/wm_bira_order.v
 rtl/repair/wm_bira.v
 rtl/repair/wm_repair_an.v
+rtl/repair/wm_repair_chain.v
 // collar
 rtl/collar/wm_spine.v
 rtl/collar/wm_secded_enc.v
