@@ -118,7 +118,7 @@ def apply_record(shape, segment, spares):
             shape.spare_rows, shape.spare_rows + shape.spare_columns)
         for other in rows:
             if other != spare and segment[other].valid and segment[other].address == address:
-                segment[other] = Spare()
+                segment[other] = Spare(0, 0, 0, address)
         segment[spare] = Spare(1, 0, 0, address)
 
 

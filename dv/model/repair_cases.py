@@ -147,7 +147,7 @@ def run(state, lines, selected, repair, abort=None):
             status = ("status %d %d %d %x %x %x" % (
                 controller, local, outcome.outcome,
                 sum(1 << rp.spare_bit(s, rows) for s in outcome.new),
-                sum(1 << rp.spare_bit(s, rows) for s in outcome.records.bad),
+                outcome.records.bad_mask(),
                 sum(1 << rp.spare_bit(s, rows) for s in outcome.superseded)))
             lines.append("cells %d %d %s" % (index, len(outcome.cells), " ".join(
                 "%x %d" % cell for cell in outcome.cells)))

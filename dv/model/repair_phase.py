@@ -5,8 +5,10 @@ from dataclasses import dataclass, field
 
 import diag
 import march
+import repair
 from fuse import Spare
 from memory import Fault, Memory, Repair
+from repair import COLUMN, ROW
 
 REPAIRED, UNREPAIRABLE, NOT_REPRODUCED, ABORTED = 3, 4, 10, 5
 OUTCOME_REPAIRED, OUTCOME_OVERFLOW, OUTCOME_NO_COVER = 1, 2, 3
@@ -135,149 +137,36 @@ def run_pass(memory, stream):
     return cells, groups(shape) + GROUP * len(failing_groups)
 
 
-# Fail CAM
-@dataclass
-class Cam:
-    rows_max: int
-    columns_max: int
-    entries: list = field(default_factory=list)
-    columns: list = field(default_factory=list)
-    overflow: bool = False
-
-    def __post_init__(self):
-        self.entries = [None] * (self.rows_max + self.rows_max * self.columns_max)
-
-    def must_rows(self):
-        return [entry["row"] for entry in self.entries if entry and entry["must"]]
-
-    def take(self, row, io):
-        if self.overflow or row in self.must_rows() or io in self.columns:
-            return
-        slot = next((n for n, entry in enumerate(self.entries) if entry and entry["row"] == row),
-                    None)
-        holders = {entry["row"] for entry in self.entries if entry and io in entry["ios"]}
-        holders.add(row)
-        if len(holders) > self.rows_max:
-            self.columns.append(io)
-            if len(self.columns) > self.columns_max:
-                self.overflow = True
-                return
-            for n, entry in enumerate(self.entries):
-                if entry and io in entry["ios"]:
-                    entry["ios"].remove(io)
-                    if not entry["ios"] and not entry["must"]:
-                        self.entries[n] = None
-            return
-        if slot is not None:
-            entry = self.entries[slot]
-            if io not in entry["ios"]:
-                entry["ios"].append(io)
-            if len(entry["ios"]) > self.columns_max:
-                entry["must"] = True
-                entry["ios"] = []
-                if len(self.must_rows()) > self.rows_max:
-                    self.overflow = True
-            return
-        free = next((n for n, entry in enumerate(self.entries) if entry is None), None)
-        if free is None:
-            self.overflow = True
-            return
-        self.entries[free] = {"row": row, "ios": [io], "must": False}
-
-    def empty(self):
-        return not self.columns and not any(self.entries)
-
-    def remaining_cells(self):
-        return [(entry["row"], io) for entry in self.entries if entry and not entry["must"]
-                for io in entry["ios"]]
+# Segments as lists of spares, rows first, and as the analysis model's segments
+def key_of(shape, spare):
+    return (ROW, spare) if spare < shape.spare_rows else (COLUMN, spare - shape.spare_rows)
 
 
-# Spare records of the spare pass
-@dataclass
-class Records:
-    crossing_ios: dict = field(default_factory=dict)
-    crossing_rows: dict = field(default_factory=dict)
-    forbidden: set = field(default_factory=set)
-    bad: set = field(default_factory=set)
+def index_of(shape, key):
+    return key[1] if key[0] == ROW else shape.spare_rows + key[1]
 
 
-def test_mapping(shape, segment):
-    """Segment of the spare pass: unused spares mapped to the lowest free lines."""
-    mapped = [Spare(s.valid, s.pending, s.test, s.address) for s in segment]
-    rows = shape.spare_rows
-    used_rows = {s.address for s in segment[:rows] if s.valid}
-    used_ios = {s.address for s in segment[rows:] if s.valid}
-    line = 0
-    for k in range(rows):
-        if not segment[k].valid:
-            while line in used_rows:
-                line += 1
-            mapped[k] = Spare(1, 0, 1, line)
-            line += 1
-    line = 0
-    for j in range(rows, len(segment)):
-        if not segment[j].valid:
-            while line in used_ios:
-                line += 1
-            mapped[j] = Spare(1, 0, 1, line)
-            line += 1
-    return mapped
+def to_segment(shape, spares):
+    own = [repair.Spare(s.valid, s.pending, s.test, s.address) for s in spares]
+    return repair.Segment(tuple(own[:shape.spare_rows]), tuple(own[shape.spare_rows:]))
 
 
-def serving(shape, segment, kind, line):
-    """Lowest spare of a kind in service on a line, or None."""
-    spares = range(shape.spare_rows) if kind == "row" else range(shape.spare_rows, len(segment))
-    for s in spares:
-        if segment[s].valid and segment[s].address == line:
-            return s
-    return None
+def from_segment(shape, segment):
+    return [Spare(s.valid, s.pending, s.test, s.address) for s in segment.rows + segment.columns]
 
 
-def attribute(shape, mapped, cells):
-    records = Records()
-    for row, io in cells:
-        k = serving(shape, mapped, "row", row)
-        j = serving(shape, mapped, "column", io)
-        if k is not None and j is not None:
-            records.forbidden.add((k, j))
-        elif k is not None and mapped[k].test:
-            records.crossing_ios.setdefault(k, [])
-            if io not in records.crossing_ios[k]:
-                records.crossing_ios[k].append(io)
-                if len(records.crossing_ios[k]) > shape.spare_columns:
-                    records.bad.add(k)
-        elif j is not None and mapped[j].test:
-            records.crossing_rows.setdefault(j, [])
-            if row not in records.crossing_rows[j]:
-                records.crossing_rows[j].append(row)
-                if len(records.crossing_rows[j]) > shape.spare_rows:
-                    records.bad.add(j)
-    return records
+def test_mapping(shape, spares):
+    return from_segment(shape, repair.test_map(to_segment(shape, spares)))
+
+
+def spare_records(shape, spares, cells):
+    return repair.attribute(shape, to_segment(shape, spares), cells)
 
 
 def to_repair(shape, segment):
     rows = tuple((s.valid, s.address) for s in segment[:shape.spare_rows])
     columns = tuple((s.valid, s.address) for s in segment[shape.spare_rows:])
     return Repair(rows, columns)
-
-
-# Validity of a repair
-def accepted(shape, segment_after, new, records):
-    rows = shape.spare_rows
-    in_service = [s for s, spare in enumerate(segment_after) if spare.valid]
-    for s in new:
-        if s < rows:
-            for io in records.crossing_ios.get(s, ()):
-                if serving(shape, segment_after, "column", io) is None:
-                    return False
-        else:
-            for row in records.crossing_rows.get(s, ()):
-                if serving(shape, segment_after, "row", row) is None:
-                    return False
-    for k, j in records.forbidden:
-        if k in in_service and j in in_service:
-            return False
-    return True
 
 
 def after_repair(shape, segment, assignment):
@@ -290,89 +179,53 @@ def after_repair(shape, segment, assignment):
                                                                        len(segment))
         for other in spares:
             if other not in assignment and result[other].valid and result[other].address == line:
-                result[other] = Spare()
+                result[other] = Spare(0, 0, result[other].test, line)
                 superseded.add(other)
         result[spare] = Spare(1, 1, 0, line)
     return result, superseded
 
 
-def covers(shape, segment, cells):
-    return all(serving(shape, segment, "row", row) is not None
-               or serving(shape, segment, "column", io) is not None for row, io in cells)
-
-
 # Redundancy analysis as the specification orders it
 def analyse(shape, segment, cam, records):
-    rows = shape.spare_rows
-    available_rows = [k for k in range(rows) if not segment[k].valid and k not in records.bad]
-    available_columns = [j for j in range(rows, len(segment))
-                         if not segment[j].valid and j not in records.bad]
-    must_rows = sorted(cam.must_rows())
-    must_columns = sorted(cam.columns)
+    """First covering order and first accepted assignment, as {spare: line}."""
+    keys = [key_of(shape, s) for s in range(len(segment))]
+    used = {key_of(shape, s): spare.address for s, spare in enumerate(segment) if spare.valid}
+    available = [key for key in keys if key not in used and key not in records.bad]
+    available_rows = [key for key in available if key[0] == ROW]
+    available_columns = [key for key in available if key[0] == COLUMN]
+    must_rows = sorted(cam.must_rows)
+    must_columns = sorted(cam.must_columns)
     if len(must_rows) > len(available_rows) or len(must_columns) > len(available_columns):
         return None
-    free_rows = len(available_rows) - len(must_rows)
-    free_columns = len(available_columns) - len(must_columns)
-    cells = [(row, io) for row, io in cam.remaining_cells()
-             if row not in must_rows and io not in must_columns]
-    orders = sorted(set(itertools.permutations("R" * free_rows + "C" * free_columns)),
+    cells = [(row, io) for row, ios in cam.entries.items() if row not in cam.must_rows
+             for io in sorted(ios) if io not in cam.must_columns]
+    kinds = "R" * (len(available_rows) - len(must_rows)) + "C" * (
+        len(available_columns) - len(must_columns))
+    orders = sorted(set(itertools.permutations(kinds)),
                     key=lambda order: ["RC".index(kind) for kind in order])
     for order in orders:
         chosen_rows, chosen_columns = list(must_rows), list(must_columns)
         spares = list(order)
-        ok = True
+        covered = True
         for row, io in cells:
             if row in chosen_rows or io in chosen_columns:
                 continue
             if not spares:
-                ok = False
+                covered = False
                 break
-            kind = spares.pop(0)
-            if kind == "R":
+            if spares.pop(0) == "R":
                 chosen_rows.append(row)
             else:
                 chosen_columns.append(io)
-        if not ok:
+        if not covered:
             continue
-        lines_rows = sorted(chosen_rows)
-        lines_columns = sorted(chosen_columns)
-        for row_spares in itertools.permutations(available_rows, len(lines_rows)):
-            for column_spares in itertools.permutations(available_columns, len(lines_columns)):
-                assignment = dict(zip(row_spares, lines_rows))
-                assignment.update(zip(column_spares, lines_columns))
-                after, superseded = after_repair(shape, segment, assignment)
-                if accepted(shape, after, assignment, records):
-                    return assignment, after, superseded
-    return None
-
-
-def exhaustive(shape, segment, cells, records):
-    """Any valid repair of the fail cells with the available spares, or None."""
-    rows = shape.spare_rows
-    available_rows = [k for k in range(rows) if not segment[k].valid and k not in records.bad]
-    available_columns = [j for j in range(rows, len(segment))
-                         if not segment[j].valid and j not in records.bad]
-    candidate_rows = sorted({row for row, _ in cells})
-    candidate_columns = sorted({io for _, io in cells})
-    for row_count in range(len(available_rows) + 1):
-        for column_count in range(len(available_columns) + 1):
-            for lines_rows in itertools.combinations(candidate_rows, row_count):
-                for lines_columns in itertools.combinations(candidate_columns, column_count):
-                    remaining = [(r, i) for r, i in cells
-                                 if r not in lines_rows and i not in lines_columns]
-                    if any(serving(shape, segment, "row", r) is None
-                           and serving(shape, segment, "column", i) is None
-                           for r, i in remaining):
-                        continue
-                    for row_spares in itertools.permutations(available_rows, row_count):
-                        for column_spares in itertools.permutations(available_columns,
-                                                                    column_count):
-                            assignment = dict(zip(row_spares, lines_rows))
-                            assignment.update(zip(column_spares, lines_columns))
-                            after, _ = after_repair(shape, segment, assignment)
-                            if covers(shape, after, cells) and accepted(shape, after,
-                                                                       assignment, records):
-                                return assignment
+        row_lines, column_lines = sorted(chosen_rows), sorted(chosen_columns)
+        for row_keys in itertools.permutations(available_rows, len(row_lines)):
+            for column_keys in itertools.permutations(available_columns, len(column_lines)):
+                new = dict(zip(row_keys, row_lines))
+                new.update(zip(column_keys, column_lines))
+                if repair.constraints_hold(used, records, new):
+                    return {index_of(shape, key): line for key, line in new.items()}
     return None
 
 
@@ -382,7 +235,7 @@ class Outcome:
     outcome: int
     segment: list
     cells: list
-    records: Records
+    records: repair.Records
     new: set = field(default_factory=set)
     superseded: set = field(default_factory=set)
     sub_runs: int = 0
@@ -402,38 +255,36 @@ def repair_memory(memory, segment, config):
     sub_runs = 0
 
     # Spare pass
-    records = Records()
+    records = repair.Records()
     if not all(spare.valid for spare in segment):
-        mapped = test_mapping(shape, segment)
-        memory.repair = to_repair(shape, mapped)
+        memory.repair = to_repair(shape, test_mapping(shape, segment))
         cells, count = run_pass(memory, stream)
         sub_runs += count
-        records = attribute(shape, mapped, cells)
+        records = spare_records(shape, segment, cells)
 
     # Main pass
     memory.repair = to_repair(shape, segment)
     cells, count = run_pass(memory, stream)
     sub_runs += count
-    cam = Cam(shape.spare_rows, shape.spare_columns)
-    for row, io in cells:
-        cam.take(row, io)
+    cam, _ = repair.cam_run(shape, cells)
     distinct = sorted(set(cells))
-    repairable = exhaustive(shape, segment, distinct, records) is not None
+    found = repair.search(shape, to_segment(shape, segment), records, distinct)
     outcome = Outcome(0, 0, segment, distinct, records, sub_runs=sub_runs,
-                      repairable=repairable)
+                      repairable=found is not None)
     if cam.overflow:
         outcome.result, outcome.outcome = UNREPAIRABLE, OUTCOME_OVERFLOW
     elif cam.empty():
         outcome.result, outcome.outcome = NOT_REPRODUCED, OUTCOME_NOT_REPRODUCED
     else:
-        found = analyse(shape, segment, cam, records)
-        if found is None:
+        assignment = analyse(shape, segment, cam, records)
+        if assignment is None:
             outcome.result, outcome.outcome = UNREPAIRABLE, OUTCOME_NO_COVER
         else:
-            assignment, after, superseded = found
+            after, superseded = after_repair(shape, segment, assignment)
             tentative = [Spare(s.valid, s.pending, s.test, s.address) for s in after]
             for spare in assignment:
                 tentative[spare] = Spare(1, 0, 1, assignment[spare])
+            _check_analysis(shape, segment, records, distinct, tentative, assignment, superseded)
             memory.repair = to_repair(shape, tentative)
             if sub_run(memory, stream, shape.word_mask):
                 memory.repair = to_repair(shape, segment)
@@ -446,6 +297,18 @@ def repair_memory(memory, segment, config):
     memory.repair = to_repair(shape, outcome.segment)
     outcome.bound = repair_bound(shape, config, outcome.sub_runs + 1)
     return outcome
+
+
+def _check_analysis(shape, segment, records, cells, tentative, assignment, superseded):
+    """The ordered analysis must give a repair that the repair rules accept."""
+    def mask(spares):
+        return sum(1 << spare_bit(s, shape.spare_rows) for s in spares)
+
+    errors = repair.check_result(
+        shape, to_segment(shape, segment), records, cells, True, to_segment(shape, tentative),
+        mask(assignment), records.bad_mask(), mask(superseded))
+    if errors:
+        raise ValueError("analysis model breaks the repair rules: " + "; ".join(errors))
 
 
 def repair_bound(shape, config, runs):
