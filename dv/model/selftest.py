@@ -8,9 +8,12 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import itertools
 
+import diag
+import fuse
 import gen_repair
 import march
 import repair
+import repair_phase
 import secded
 from memory import Fault, Memory, Repair, run_stream
 from repair import COLUMN, ROW, FaultMap, Records, Spare
@@ -404,11 +407,66 @@ def test_fail_stream():
     check(faults.stream(S72, segment) == [], "a main cell under a test-mapped row is hidden")
 
 
+def test_fuse_records():
+    section("fuse records, programming and the merged solution")
+    rng = random.Random(SEED + 1)
+    check(len(fuse.encode(S72, 0, {0: 511, 1: 511, 2: 127, 3: 127})) == fuse.LONGEST,
+          "the longest record is 45 bits")
+    for _ in range(200):
+        segments = {0: fuse.blank_segment(S72), 1: fuse.blank_segment(T128)}
+        for index, shape in ((0, S72), (1, T128)):
+            for spare, segment_spare in enumerate(segments[index]):
+                if rng.random() < 0.5:
+                    width = shape.row_bits if spare < shape.spare_rows else fuse.COLUMN_BITS
+                    segments[index][spare] = fuse.Spare(1, 1, 0, rng.getrandbits(width))
+        expected = {index: [(s.valid, s.address) for s in spares]
+                    for index, spares in segments.items()}
+        result = fuse.program("reduced", fuse.blank(), segments)
+        merged, decoded = fuse.merged("reduced", result.bits)
+        check(decoded.end == result.used and not decoded.skipped and not decoded.bad_index,
+              "a fresh programming decodes cleanly")
+        check(all([(s.valid, s.address if s.valid else 0) for s in merged[index]]
+                  == [(v, a if v else 0) for v, a in expected[index]] for index in expected),
+              "decoded records equal the programmed spares")
+        check(sorted(result.pulses) == fuse.ones(result.bits), "every one is blown once")
+
+    # A later record overrides an earlier one on the same line
+    bits = fuse.encode(S72, 0, {2: 9}) + fuse.encode(S72, 0, {3: 9, 0: 4})
+    merged, _ = fuse.merged("reduced", bits + [0] * (fuse.FUSE_BITS - len(bits)))
+    check([(s.valid, s.address) for s in merged[0]] == [(1, 4), (0, 0), (0, 9), (1, 9)],
+          "a later record supersedes a column on the same I/O")
+
+    # Torn, bad-parity and impossible records
+    torn = [1, 0] + [1] * 10
+    bad = fuse.encode(T128, 1, {0: 3})
+    bad[-1] ^= 1
+    impossible = fuse.encode(T128, 2, {0: 3})
+    good = fuse.encode(T128, 1, {1: 5})
+    bits = torn + [0] * 33 + bad + impossible + [0] * (45 - len(impossible)) + good
+    decoded = fuse.decode("reduced", bits + [0] * (fuse.FUSE_BITS - len(bits)))
+    check(decoded.records == [(1, {1: 5})] and decoded.skipped and decoded.bad_index,
+          "torn, bad-parity and impossible records skipped")
+    check(decoded.end == len(bits), "append point after the last record")
+
+
+def test_repair_phase():
+    section("repair phase of the top-level model")
+    config = repair_phase.stream_of(S72, diag.ControllerConfig())
+    memory = repair_phase.SpareMemory(S72, [Fault("SAF", 0x10, 3, 1)])
+    cells, runs = repair_phase.run_pass(memory, config)
+    check(cells and set(cells) == {(4, 3)} and runs == 9 + 8, "one stuck cell, one failing group")
+    outcome = repair_phase.repair_memory(memory, fuse.blank_segment(S72), diag.ControllerConfig())
+    check(outcome.result == repair_phase.REPAIRED and outcome.new == {0},
+          "a single cell takes spare row 0")
+    check(repair_phase.repair_bound(S72, diag.ControllerConfig(), 1)
+          == 5 * 2048 + 8 * 4 + 256, "bound of one MATS+ run")
+
+
 def main():
     rng = random.Random(SEED)
     for test in (test_secded, test_shapes, test_streams, test_fault_free, test_detection,
                  test_semantics, test_segments, test_records, test_cam, test_search,
-                 test_hand_maps, test_fail_stream):
+                 test_hand_maps, test_fail_stream, test_fuse_records, test_repair_phase):
         test(rng) if test is test_secded else test()
     if failures:
         print("FAIL: %d model self-checks failed" % len(failures))
