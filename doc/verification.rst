@@ -20,13 +20,16 @@ Environment
    * - reference model
      - ``dv/model``
      - Python model of the microcode, orders, backgrounds, scramble tables, fault
-       classes, diagnosis and SECDED code. It writes the expected files in
+       classes, diagnosis, SECDED code, repair phase, fail CAM, redundancy
+       analysis and fuse records. It writes the expected files in
        ``dv/tests/cases`` and measures the detection target.
    * - testbench
      - ``dv/tb``
      - module-based SystemVerilog top ``tb_top`` with bus-functional tasks for
        JTAG, each WSP and APB, single-port and two-port SRAM models with spares,
-       repair ports and fault injection, and an eFuse model
+       repair ports and fault injection in the main array and the spares, and an
+       eFuse model with preloaded contents, bits that fail to blow and a
+       blow-once check
    * - bound checkers
      - ``dv/sva``
      - handshake, FIFO, arbiter and isolation assertions bound into the design
@@ -64,9 +67,19 @@ Invariants
        reset of one domain
      - reset tests on every access path
    * - a repair never exceeds the spares and covers every failing cell
-     - not yet, BIRA is not built
+     - after every REPAIRED of a repair script, the memory's repair ports are
+       decoded against the model's fail map of the main pass, REPAIR_DATA and
+       REPAIR_STATUS are compared with the model, and a later plain run must
+       pass
    * - decoded fuse contents equal the merged solution
-     - not yet, the fuse controller is not built
+     - after every programming the eFuse array is compared bit by bit with the
+       model's, and after every power-on load REPAIR_DATA and the repair ports
+       of every repairable memory equal the model's merge of all records
+   * - no blown bit is programmed again, and every pulse lasts 8 cycles
+     - eFuse model, active in every test
+   * - an aborted repair leaves no test-mapped or tentative spare
+     - REPAIR_DATA and the repair ports after the abort, and the next
+       programming writes no record for the memory
 
 Cover points
 ============
@@ -103,8 +116,23 @@ Cover points
      - functional traffic on every shape, SECDED correction and detection, a
        T128 same-address read and write, a run beside functional traffic,
        ``tck`` stopped in mid-shift during a run
+   * - repair
+     - a single cell on S72 and T128, three cells in one S72 row, a column read
+       back to back in fast-row order, a dead sense amplifier with a dead word
+       line, a bad spare row, spare rows with different crossing I/Os, CAM
+       overflow in mid-element, a fail that does not reproduce, abort in the
+       spare pass and in the verify rerun, two failing memories of one batch,
+       functional traffic beside a repair phase
+   * - fuses
+     - two insertions with a supersede and a power-on load, ``rst_n`` in
+       mid-programming, no room, a bit that fails to blow, bad-parity, torn and
+       impossible records at power-on, refused requests during the power-on
+       load, a run and a programming, functional traffic beside a programming,
+       ``trst_n`` and WRSTN during a programming, ``rst_n`` during the power-on
+       load
    * - targets
-     - test time on every shape, detection of the strongest algorithm per shape
+     - test time on every shape, repair time of every repair script,
+       detection of the strongest algorithm per shape
 
 Targets
 =======
@@ -118,6 +146,10 @@ Targets
    * - test time
      - ``k*W + 8*(E+1)`` cycles per batch on every shape
      - ``make test`` (``bist_test_time_a0`` to ``bist_test_time_a3`` print each figure)
+   * - repair time
+     - ``S*(k*W + 8*(E+1) + P) + 256`` cycles per repaired memory
+     - ``make test``, from the memory's second ``test_active`` window of a run
+       (every repair script prints each figure)
    * - detection
      - at least 99% of single faults per shape for March SS-R. Idempotent and
        state coupling between two cells of one class in one word are outside
@@ -131,18 +163,30 @@ Targets
      - at most 7,081 um2 for the Full default
      - ``make synth``
 
-Planned cases for units not yet built
-=====================================
+Repair and fuse scripts
+=======================
 
-These cases are part of the plan and have no test yet.
+The repair and fuse tests run scripts that ``dv/model/repair_cases.py`` writes
+into ``dv/tests/cases`` (``rep_*.txt`` and ``fuse_*.txt``, format in
+``dv/model/formats.rst``). The model simulates every sub-run of both passes and
+the verify rerun on its own memory, with the faults of the main array and the
+spares, so the fail map, the spare records, the CAM contents, the chosen spares,
+the result code, REPAIR_STATUS and the fuse bits all come from the model. The
+testbench runs each step through APB and compares every expectation that
+follows it.
 
-* A fuse record torn after its parity bit, followed by reprogramming and a
-  reboot, decodes the new record and skips the torn one.
-* Fuse programming of a memory that is back in functional use isolates it during
-  the rotation, and its user's traffic is untouched outside that window.
-* A memory with a dead sense amplifier and a dead word line in the main array is
-  repaired with one spare row and one spare column, its other spares staying
-  good.
-* A column fault read back to back in fast-row order fills the CAM without loss.
-* A faulty spare row, a CAM overflow in mid-element, and cumulative repair where
-  new fails conflict with fused spares.
+The model's analysis takes the orders and assignments in the order the
+specification gives, and its result is checked against the exhaustive search
+and the repair rules of the repair analysis model before it is written.
+
+Not yet covered
+===============
+
+* Repair through the TAP or a WSP register path, and a wrapper hold during a
+  repair phase.
+* A verify rerun that fails (outcome 4), which needs a fault that the main
+  pass misses and the verify rerun finds.
+* Fuse programming of a full default build, and a record that ends past bit
+  2,047.
+* Random fault maps at the top level. Random maps are checked at the unit
+  level against the BIRA target.
