@@ -81,7 +81,14 @@ task automatic split_tokens(input string line, output string tokens[$]);
   if (token.len() > 0) tokens.push_back(token);
 endtask
 
-// Wait for REPAIR_READY after a core reset; func_rst_n rises with it
+// Wait for REPAIR_READY after a core reset; func_rst_n rises with it. A STATUS
+// read shows the register a few cycles before it returns, so func_rst_n may
+// rise that much before a read that still shows REPAIR_READY clear.
+localparam integer STATUS_READ_LAG = 4;
+longint func_release_cycle;
+
+always @(posedge func_rst_n) func_release_cycle = cycle;
+
 task automatic wait_repair_ready(input integer limit);
   logic [31:0] data;
   longint start;
@@ -91,7 +98,8 @@ task automatic wait_repair_ready(input integer limit);
   while (!ready && cycle - start < limit) begin
     bist_read(REG_STATUS, data);
     ready = data[STATUS_REPAIR_READY_BIT];
-    if (!ready && func_rst_n !== 1'b0) fail("func_rst_n released before STATUS.REPAIR_READY");
+    if (!ready && func_rst_n === 1'b1 && cycle - func_release_cycle > STATUS_READ_LAG)
+      fail($sformatf("func_rst_n released %0d cycles before STATUS.REPAIR_READY", cycle - func_release_cycle));
   end
   if (!ready) fail($sformatf("STATUS.REPAIR_READY not set within %0d cycles of the reset", limit));
   else begin
@@ -189,8 +197,22 @@ task automatic script_run(input logic [63:0] mask, input bit repair);
   window_arm = window_arm + 1;
   clk_wait(2);
   bist_start();
-  bist_wait_idle(script_run_limit);
+  script_wait_idle();
   clk_wait(4);
+endtask
+
+// Wait for the run's end; on a time-out show where every controller stands
+task automatic script_wait_idle();
+  logic [31:0] data;
+  bit idle;
+  scenario_wait_idle(4'hF, script_run_limit, idle);
+  if (!idle) begin
+    fail($sformatf("controllers still busy after %0d cycles", script_run_limit));
+    for (int c = 0; c < NC; c = c + 1) begin
+      bist_read(controller_register(c, CREG_CTRL_STATUS), data);
+      note($sformatf("controller %0d CTRL_STATUS 0x%08h, test_active 0x%0h", c, data, test_active));
+    end
+  end
 endtask
 
 // Abort once the memory's ports have shown the target for 32 cycles, then DELAY cycles more
@@ -214,7 +236,7 @@ task automatic script_run_abort(input logic [63:0] mask, input integer g, input 
   else note($sformatf("memory %0d in the %s step at cycle %0d, abort in %0d cycles", g, step, cycle, delay));
   clk_wait(delay);
   bist_write(REG_RUN_CTRL, 32'd1 << RUN_CTRL_ABORT_ALL_BIT);
-  bist_wait_idle(script_run_limit);
+  script_wait_idle();
   clk_wait(4);
   check_eq($sformatf("test_active of memory %0d after the abort", g), test_active[g], 1'b0);
 endtask
@@ -379,7 +401,7 @@ task automatic refuse_in_run(input logic [63:0] mask);
   bist_read(REG_STATUS, status);
   if (status[STATUS_BUSY_LSB+:4] == 0) fail("run over before the refused requests were checked");
   check_eq("STATUS.FUSE_BUSY during a run", status[STATUS_FUSE_BUSY_BIT], 1'b0);
-  bist_wait_idle(script_run_limit);
+  script_wait_idle();
   check_eq("eFuse pulses after the refused programming", u_efuse.pulses, pulses);
 endtask
 
@@ -403,10 +425,10 @@ task automatic refuse_in_program();
   wait_fuse_idle(200000);
 endtask
 
-// Ports of every repairable memory stay as they were until traffic_stop
+// Repair ports of the watched memories stay as they were until traffic_stop
 bit traffic_stop;
 
-task automatic watch_ports(input string what);
+task automatic watch_ports(input logic [63:0] watched, input string what);
   logic [SPARE_FIELDS*16-1:0] held[0:63];
   integer changes;
   for (int g = 0; g < NM; g = g + 1) held[g] = in_service(port_fields(g));
@@ -414,13 +436,30 @@ task automatic watch_ports(input string what);
   while (!traffic_stop) begin
     @(posedge clk);
     for (int g = 0; g < NM; g = g + 1)
-      if (in_service(port_fields(g)) !== held[g]) begin
+      if (watched[g] && in_service(port_fields(g)) !== held[g]) begin
         changes = changes + 1;
         if (changes <= 4) fail($sformatf("repair ports of memory %0d changed %s", g, what));
         held[g] = in_service(port_fields(g));
       end
   end
 endtask
+
+// Repair ports change only while their memory is isolated, or before func_rst_n
+logic [SPARE_FIELDS*16-1:0] port_sample[0:63];
+bit active_sample[0:63];
+integer port_errors = 0;
+
+always @(posedge clk) begin : port_static_check
+  #1;
+  for (int g = 0; g < NM; g = g + 1) begin
+    if (func_rst_n === 1'b1 && !test_active[g] && !active_sample[g] && in_service(port_fields(g)) !== port_sample[g]) begin
+      port_errors = port_errors + 1;
+      if (port_errors <= 4) fail($sformatf("repair ports of memory %0d changed while it was not isolated", g));
+    end
+    port_sample[g] = in_service(port_fields(g));
+    active_sample[g] = test_active[g];
+  end
+end
 
 // Functional traffic on one memory while stop is clear; an op that meets the
 // memory's isolation leaves its word unknown
@@ -476,11 +515,11 @@ task automatic run_with_traffic(input logic [63:0] mask, input bit repair, input
   bist_start();
   fork
     begin
-      bist_wait_idle(script_run_limit);
+      script_wait_idle();
       traffic_stop = 1'b1;
     end
     traffic(g, addresses, ops, isolated);
-    watch_ports("during a run that does not select it");
+    watch_ports(64'd1 << g, "during a run that does not select it");
   join
   note($sformatf("%0d functional operations on memory %0d during the run", ops, g));
   check_eq($sformatf("ops of memory %0d that met its isolation", g), isolated, 0);
@@ -505,7 +544,7 @@ task automatic program_with_traffic(input integer memories[$]);
       wait_fuse_idle(200000);
       traffic_stop = 1'b1;
     end
-    watch_ports("during programming");
+    watch_ports('1, "during programming");
     traffic(memories[0], chosen[0], ops[0], isolated[0]);
     traffic(memories[1], chosen[1], ops[1], isolated[1]);
   join
@@ -642,7 +681,7 @@ task automatic script_run_file(input string file);
   script_file = file;
   script_memories_with_faults = {};
   script_transient = {};
-  if (!$value$plusargs("RUN_LIMIT=%d", script_run_limit)) script_run_limit = 4000000;
+  if (!$value$plusargs("RUN_LIMIT=%d", script_run_limit)) script_run_limit = 2000000;
   fd = $fopen(file, "r");
   if (fd == 0) begin
     fail($sformatf("cannot open script %s", file));
