@@ -532,13 +532,14 @@ module wm_repair_seq (
   wire [STATUS_W-1:0] sq_status_q;
   reg  [STATUS_W-1:0] sq_status_d;
   wire                sq_repaired = sq_outcome_q == OUTCOME_REPAIRED;
+  wire                sq_aborted = sq_outcome_q == OUTCOME_ABORTED;
 
   always @(*) begin
     sq_status_d                                   = {STATUS_W{1'b0}};
     sq_status_d[RSTAT_MEM_LSB+:CMD_IDX_W]         = sq_mem_q;
     sq_status_d[RSTAT_OUTCOME_LSB+:OUTCOME_W]     = sq_outcome_q;
     sq_status_d[RSTAT_NEW_LSB+:MAX_SPARES]        = an_new_mask & {MAX_SPARES{sq_repaired}};
-    sq_status_d[RSTAT_BAD_LSB+:MAX_SPARES]        = an_bad_mask;
+    sq_status_d[RSTAT_BAD_LSB+:MAX_SPARES]        = an_bad_mask & {MAX_SPARES{~sq_aborted}};
     sq_status_d[RSTAT_SUPERSEDED_LSB+:MAX_SPARES] = an_super_mask & {MAX_SPARES{sq_repaired}};
     if (run_start) sq_status_d = {STATUS_W{1'b0}};
   end
