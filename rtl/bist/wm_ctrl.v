@@ -363,7 +363,16 @@ module wm_ctrl (
     if (REPAIR != 0) begin : g_repair
       wire seq_lag_fail = |lag_fail_map;
 
-      assign ctrl_repair_next = cfg_repair & ~eng_early & |ctrl_fail_q;
+      reg  ctrl_stop_seen_q;
+
+      // Skip the repair phase after an abort in the drain, which the engine no longer sees
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) ctrl_stop_seen_q <= 1'b0;
+        else if (batch_start) ctrl_stop_seen_q <= 1'b0;
+        else if ((abort || hold) && eng_busy && !seq_busy) ctrl_stop_seen_q <= 1'b1;
+      end
+
+      assign ctrl_repair_next = cfg_repair & ~eng_early & ~ctrl_stop_seen_q & |ctrl_fail_q;
 
       wm_repair_seq #(
           .SHAPE(SHAPE),

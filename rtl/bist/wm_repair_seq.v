@@ -62,7 +62,8 @@ module wm_repair_seq (
   localparam integer SEG_W = wm_seg_w(SHAPE);
   localparam integer SPARE_ROWS = wm_shape_spare_rows(SHAPE);
   localparam integer SPARE_COLS = wm_shape_spare_cols(SHAPE);
-  localparam integer GROUP_W = IO_IDX_W - 3;
+  localparam integer IO_BIT_W = 3;
+  localparam integer GROUP_W = IO_IDX_W - IO_BIT_W;
   localparam integer STATUS_W = RSTAT_SUPERSEDED_LSB + MAX_SPARES;
   localparam integer LAST_MEM_INT = NMEM - 1;
   localparam integer LAST_GROUP_INT = GROUPS - 1;
@@ -141,196 +142,196 @@ module wm_repair_seq (
   output seq_report;
   output [STATUS_W-1:0] seq_status;
 
-  reg  [  STATE_W-1:0] sq_state_q;
-  reg  [CMD_IDX_W-1:0] sq_mem_q;
-  reg  [ IO_IDX_W-1:0] sq_io_q;
-  reg  [          1:0] sq_phase_q;
-  reg  [          1:0] sq_kind_q;
-  reg                  sq_spare_q;
-  reg                  sq_dirty_q;
-  reg                  sq_abort_q;
-  reg  [OUTCOME_W-1:0] sq_outcome_q;
-  reg  [   GROUPS-1:0] sq_group_fail_q;
-  reg                  sq_verify_fail_q;
-  reg                  sq_start_q;
-  reg                  sq_bira_start_q;
-  reg                  sq_done_q;
-  reg                  sq_done_late_q;
-  reg                  sq_report_q;
+  reg  [  STATE_W-1:0] seq_state_q;
+  reg  [CMD_IDX_W-1:0] seq_mem_q;
+  reg  [ IO_IDX_W-1:0] seq_io_q;
+  reg  [          1:0] seq_phase_q;
+  reg  [          1:0] seq_kind_q;
+  reg                  seq_spare_q;
+  reg                  seq_dirty_q;
+  reg                  seq_abort_q;
+  reg  [OUTCOME_W-1:0] seq_outcome_q;
+  reg  [   GROUPS-1:0] seq_group_fail_q;
+  reg                  seq_verify_fail_q;
+  reg                  seq_start_q;
+  reg                  seq_bira_start_q;
+  reg                  seq_done_q;
+  reg                  seq_done_late_q;
+  reg                  seq_report_q;
 
-  wire [  GROUP_W-1:0] sq_group = sq_io_q[IO_IDX_W-1:3];
-  wire                 sq_in_sub = sq_state_q == SQ_SUB;
-  wire                 sq_in_write = sq_state_q == SQ_WRITE;
-  wire                 sq_in_report = sq_state_q == SQ_REPORT;
-  wire                 sq_group_phase = sq_phase_q == PH_GROUP;
-  wire                 sq_bit_phase = sq_phase_q == PH_BIT;
-  wire                 sq_verify_phase = sq_phase_q == PH_VERIFY;
-  wire                 sq_stop = sq_abort_q | seq_stop_req;
-  wire                 sq_acked = (sq_in_write | (sq_state_q == SQ_READ)) & ch_ack;
+  wire [  GROUP_W-1:0] seq_group = seq_io_q[IO_IDX_W-1:IO_BIT_W];
+  wire                 seq_in_sub = seq_state_q == SQ_SUB;
+  wire                 seq_in_write = seq_state_q == SQ_WRITE;
+  wire                 seq_in_report = seq_state_q == SQ_REPORT;
+  wire                 seq_group_phase = seq_phase_q == PH_GROUP;
+  wire                 seq_bit_phase = seq_phase_q == PH_BIT;
+  wire                 seq_verify_phase = seq_phase_q == PH_VERIFY;
+  wire                 seq_stop = seq_abort_q | seq_stop_req;
 
   // Widen the fail map and the address to their index ranges
-  reg  [ MAX_MEMS-1:0] sq_fail_ext;
-  reg  [   MAX_AW-1:0] sq_addr_ext;
+  reg  [ MAX_MEMS-1:0] seq_fail_ext;
+  reg  [   MAX_AW-1:0] seq_addr_ext;
 
   always @(*) begin
-    sq_fail_ext           = {MAX_MEMS{1'b0}};
-    sq_fail_ext[NMEM-1:0] = seq_fail_map;
-    sq_addr_ext           = {MAX_AW{1'b0}};
-    sq_addr_ext[AW-1:0]   = lag_addr;
+    seq_fail_ext           = {MAX_MEMS{1'b0}};
+    seq_fail_ext[NMEM-1:0] = seq_fail_map;
+    seq_addr_ext           = {MAX_AW{1'b0}};
+    seq_addr_ext[AW-1:0]   = lag_addr;
   end
 
   // Look up the group under test
-  reg     sq_group_failed;
+  reg     seq_group_failed;
   integer group;
 
   always @(*) begin
-    sq_group_failed = 1'b0;
+    seq_group_failed = 1'b0;
     for (group = 0; group < GROUPS; group = group + 1) begin
-      if (sq_group == group[GROUP_W-1:0]) sq_group_failed = sq_group_fail_q[group];
+      if (seq_group == group[GROUP_W-1:0]) seq_group_failed = seq_group_fail_q[group];
     end
   end
 
   // Step the repair of one memory
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sq_state_q       <= SQ_IDLE;
-      sq_mem_q         <= {CMD_IDX_W{1'b0}};
-      sq_io_q          <= {IO_IDX_W{1'b0}};
-      sq_phase_q       <= PH_GROUP;
-      sq_kind_q        <= WR_TMAP;
-      sq_spare_q       <= 1'b0;
-      sq_dirty_q       <= 1'b0;
-      sq_abort_q       <= 1'b0;
-      sq_outcome_q     <= OUTCOME_NONE;
-      sq_group_fail_q  <= {GROUPS{1'b0}};
-      sq_verify_fail_q <= 1'b0;
-      sq_start_q       <= 1'b0;
-      sq_bira_start_q  <= 1'b0;
-      sq_done_q        <= 1'b0;
-      sq_done_late_q   <= 1'b0;
-      sq_report_q      <= 1'b0;
+      seq_state_q       <= SQ_IDLE;
+      seq_mem_q         <= {CMD_IDX_W{1'b0}};
+      seq_io_q          <= {IO_IDX_W{1'b0}};
+      seq_phase_q       <= PH_GROUP;
+      seq_kind_q        <= WR_TMAP;
+      seq_spare_q       <= 1'b0;
+      seq_dirty_q       <= 1'b0;
+      seq_abort_q       <= 1'b0;
+      seq_outcome_q     <= OUTCOME_NONE;
+      seq_group_fail_q  <= {GROUPS{1'b0}};
+      seq_verify_fail_q <= 1'b0;
+      seq_start_q       <= 1'b0;
+      seq_bira_start_q  <= 1'b0;
+      seq_done_q        <= 1'b0;
+      seq_done_late_q   <= 1'b0;
+      seq_report_q      <= 1'b0;
     end else begin
-      sq_start_q      <= 1'b0;
-      sq_bira_start_q <= 1'b0;
-      sq_done_q       <= 1'b0;
+      seq_start_q      <= 1'b0;
+      seq_bira_start_q <= 1'b0;
+      seq_done_q       <= 1'b0;
 
       // report after the status register has taken the outcome, and end the phase after that
-      sq_report_q     <= sq_in_report;
-      sq_done_late_q  <= sq_done_q;
+      seq_report_q     <= seq_in_report;
+      seq_done_late_q  <= seq_done_q;
 
-      if (run_start || seq_go) sq_abort_q <= 1'b0;
-      else if (seq_stop_req && sq_state_q != SQ_IDLE) sq_abort_q <= 1'b1;
+      if (run_start) seq_abort_q <= 1'b0;
+      else if (seq_stop_req && (seq_go || seq_state_q != SQ_IDLE)) seq_abort_q <= 1'b1;
+      else if (seq_go) seq_abort_q <= 1'b0;
 
       // collect fails of the running sub-run
-      if (sq_in_sub && sq_group_phase && lag_fail) begin
-        sq_group_fail_q <= sq_group_fail_q | ({{(GROUPS - 1) {1'b0}}, 1'b1} << sq_group);
+      if (seq_in_sub && seq_group_phase && lag_fail) begin
+        seq_group_fail_q <= seq_group_fail_q | ({{(GROUPS - 1) {1'b0}}, 1'b1} << seq_group);
       end
-      if (sq_in_sub && sq_verify_phase && lag_fail) sq_verify_fail_q <= 1'b1;
+      if (seq_in_sub && seq_verify_phase && lag_fail) seq_verify_fail_q <= 1'b1;
 
       // track test mappings and tentative spares in the segment
-      if (sq_acked && sq_in_write) sq_dirty_q <= sq_kind_q != WR_RESTORE;
+      if (seq_in_write && ch_ack) seq_dirty_q <= seq_kind_q != WR_RESTORE;
 
-      case (sq_state_q)
+      case (seq_state_q)
         SQ_IDLE: begin
           if (seq_go) begin
-            sq_state_q <= SQ_NEXT;
-            sq_mem_q   <= {CMD_IDX_W{1'b0}};
+            seq_state_q <= SQ_NEXT;
+            seq_mem_q   <= {CMD_IDX_W{1'b0}};
           end
         end
 
         // pick the next failing memory in ascending order
         SQ_NEXT: begin
-          if (sq_stop) begin
-            sq_state_q <= SQ_IDLE;
-            sq_done_q  <= 1'b1;
-          end else if (sq_fail_ext[sq_mem_q]) begin
-            sq_state_q   <= SQ_ENABLE;
-            sq_start_q   <= 1'b1;
-            sq_outcome_q <= OUTCOME_NONE;
-            sq_dirty_q   <= 1'b0;
-            sq_spare_q   <= 1'b0;
-          end else if (sq_mem_q == LAST_MEM) begin
-            sq_state_q <= SQ_IDLE;
-            sq_done_q  <= 1'b1;
+          if (seq_stop) begin
+            seq_state_q <= SQ_IDLE;
+            seq_done_q  <= 1'b1;
+          end else if (seq_fail_ext[seq_mem_q]) begin
+            seq_state_q   <= SQ_ENABLE;
+            seq_start_q   <= 1'b1;
+            seq_outcome_q <= OUTCOME_NONE;
+            seq_dirty_q   <= 1'b0;
+            seq_spare_q   <= 1'b0;
+          end else if (seq_mem_q == LAST_MEM) begin
+            seq_state_q <= SQ_IDLE;
+            seq_done_q  <= 1'b1;
           end else begin
-            sq_mem_q <= sq_mem_q + 1'b1;
+            seq_mem_q <= seq_mem_q + 1'b1;
           end
         end
 
         // isolate the memory, then read its segment
         SQ_ENABLE: begin
           if (eng_done) begin
-            if (sq_stop) begin
-              sq_state_q   <= SQ_RELEASE;
-              sq_start_q   <= 1'b1;
-              sq_outcome_q <= OUTCOME_ABORTED;
+            if (seq_stop) begin
+              seq_state_q   <= SQ_RELEASE;
+              seq_start_q   <= 1'b1;
+              seq_outcome_q <= OUTCOME_ABORTED;
             end else begin
-              sq_state_q <= SQ_READ;
+              seq_state_q <= SQ_READ;
             end
           end
         end
 
         SQ_READ: begin
           if (ch_ack) begin
-            if (sq_stop) begin
-              sq_state_q   <= SQ_RELEASE;
-              sq_start_q   <= 1'b1;
-              sq_outcome_q <= OUTCOME_ABORTED;
+            if (seq_stop) begin
+              seq_state_q   <= SQ_RELEASE;
+              seq_start_q   <= 1'b1;
+              seq_outcome_q <= OUTCOME_ABORTED;
             end else begin
-              sq_state_q <= SQ_MAP;
+              seq_state_q <= SQ_MAP;
             end
           end
         end
 
         // test-map the unused spares, or go straight to the main pass
         SQ_MAP: begin
-          sq_phase_q      <= PH_GROUP;
-          sq_io_q         <= {IO_IDX_W{1'b0}};
-          sq_group_fail_q <= {GROUPS{1'b0}};
-          if (sq_stop) begin
-            sq_state_q   <= SQ_RELEASE;
-            sq_start_q   <= 1'b1;
-            sq_outcome_q <= OUTCOME_ABORTED;
+          seq_phase_q      <= PH_GROUP;
+          seq_io_q         <= {IO_IDX_W{1'b0}};
+          seq_group_fail_q <= {GROUPS{1'b0}};
+          if (seq_stop) begin
+            seq_state_q   <= SQ_RELEASE;
+            seq_start_q   <= 1'b1;
+            seq_outcome_q <= OUTCOME_ABORTED;
           end else if (an_has_unused) begin
-            sq_state_q <= SQ_WRITE;
-            sq_kind_q  <= WR_TMAP;
+            seq_state_q <= SQ_WRITE;
+            seq_kind_q  <= WR_TMAP;
           end else begin
-            sq_state_q <= SQ_SCAN;
+            seq_state_q <= SQ_SCAN;
           end
         end
 
         // write a segment and hold the request until the chain answers
         SQ_WRITE: begin
           if (ch_ack) begin
-            if (sq_stop && sq_kind_q != WR_RESTORE) begin
-              sq_state_q <= SQ_SCAN;
-            end else if (sq_stop || sq_kind_q == WR_COMMIT) begin
-              sq_state_q <= SQ_RELEASE;
-              sq_start_q <= 1'b1;
-              if (sq_stop) sq_outcome_q <= OUTCOME_ABORTED;
+            if (seq_stop && seq_kind_q != WR_RESTORE) begin
+              seq_state_q <= SQ_SCAN;
+            end else if (seq_stop || seq_kind_q == WR_COMMIT) begin
+              seq_state_q <= SQ_RELEASE;
+              seq_start_q <= 1'b1;
+              if (seq_stop) seq_outcome_q <= OUTCOME_ABORTED;
             end else begin
-              case (sq_kind_q)
+              case (seq_kind_q)
                 WR_TMAP: begin
-                  sq_state_q <= SQ_SCAN;
-                  sq_spare_q <= 1'b1;
+                  seq_state_q <= SQ_SCAN;
+                  seq_spare_q <= 1'b1;
                 end
                 WR_RESTORE: begin
-                  sq_spare_q      <= 1'b0;
-                  sq_phase_q      <= PH_GROUP;
-                  sq_io_q         <= {IO_IDX_W{1'b0}};
-                  sq_group_fail_q <= {GROUPS{1'b0}};
-                  if (sq_outcome_q != OUTCOME_NONE) begin
-                    sq_state_q <= SQ_RELEASE;
-                    sq_start_q <= 1'b1;
+                  seq_spare_q      <= 1'b0;
+                  seq_phase_q      <= PH_GROUP;
+                  seq_io_q         <= {IO_IDX_W{1'b0}};
+                  seq_group_fail_q <= {GROUPS{1'b0}};
+                  if (seq_outcome_q != OUTCOME_NONE) begin
+                    seq_state_q <= SQ_RELEASE;
+                    seq_start_q <= 1'b1;
                   end else begin
-                    sq_state_q <= SQ_SCAN;
+                    seq_state_q <= SQ_SCAN;
                   end
                 end
                 default: begin
-                  sq_state_q       <= SQ_SUB;
-                  sq_start_q       <= 1'b1;
-                  sq_phase_q       <= PH_VERIFY;
-                  sq_verify_fail_q <= 1'b0;
+                  seq_state_q       <= SQ_SUB;
+                  seq_start_q       <= 1'b1;
+                  seq_phase_q       <= PH_VERIFY;
+                  seq_verify_fail_q <= 1'b0;
                 end
               endcase
             end
@@ -339,125 +340,126 @@ module wm_repair_seq (
 
         // choose the next sub-run of a pass
         SQ_SCAN: begin
-          if (sq_stop) begin
-            sq_outcome_q <= OUTCOME_ABORTED;
-            if (sq_dirty_q) begin
-              sq_state_q <= SQ_WRITE;
-              sq_kind_q  <= WR_RESTORE;
+          if (seq_stop) begin
+            seq_outcome_q <= OUTCOME_ABORTED;
+            if (seq_dirty_q) begin
+              seq_state_q <= SQ_WRITE;
+              seq_kind_q  <= WR_RESTORE;
             end else begin
-              sq_state_q <= SQ_RELEASE;
-              sq_start_q <= 1'b1;
+              seq_state_q <= SQ_RELEASE;
+              seq_start_q <= 1'b1;
             end
-          end else if (an_overflow && !sq_spare_q) begin
-            sq_state_q <= SQ_CHECK;
-          end else if (sq_group_phase || sq_group_failed) begin
-            sq_state_q <= SQ_SUB;
-            sq_start_q <= 1'b1;
-          end else if (sq_group != LAST_GROUP) begin
-            sq_io_q <= {sq_group + 1'b1, 3'b000};
-          end else if (sq_spare_q) begin
-            sq_state_q <= SQ_WRITE;
-            sq_kind_q  <= WR_RESTORE;
+          end else if (an_overflow && !seq_spare_q) begin
+            seq_state_q <= SQ_CHECK;
+          end else if (seq_group_phase || seq_group_failed) begin
+            seq_state_q <= SQ_SUB;
+            seq_start_q <= 1'b1;
+          end else if (seq_group != LAST_GROUP) begin
+            seq_io_q <= {seq_group + 1'b1, {IO_BIT_W{1'b0}}};
+          end else if (seq_spare_q) begin
+            seq_state_q <= SQ_WRITE;
+            seq_kind_q  <= WR_RESTORE;
           end else begin
-            sq_state_q <= SQ_CHECK;
+            seq_state_q <= SQ_CHECK;
           end
         end
 
         // wait for the sub-run and step the compare mask
         SQ_SUB: begin
           if (eng_done) begin
-            if (sq_stop) begin
-              sq_outcome_q <= OUTCOME_ABORTED;
-              if (sq_dirty_q) begin
-                sq_state_q <= SQ_WRITE;
-                sq_kind_q  <= WR_RESTORE;
+            if (seq_stop) begin
+              seq_outcome_q <= OUTCOME_ABORTED;
+              if (seq_dirty_q) begin
+                seq_state_q <= SQ_WRITE;
+                seq_kind_q  <= WR_RESTORE;
               end else begin
-                sq_state_q <= SQ_RELEASE;
-                sq_start_q <= 1'b1;
+                seq_state_q <= SQ_RELEASE;
+                seq_start_q <= 1'b1;
               end
-            end else if (sq_verify_phase) begin
-              sq_state_q <= SQ_WRITE;
-              if (sq_verify_fail_q) begin
-                sq_kind_q    <= WR_RESTORE;
-                sq_outcome_q <= OUTCOME_VERIFY_FAIL;
+            end else if (seq_verify_phase) begin
+              seq_state_q <= SQ_WRITE;
+              if (seq_verify_fail_q) begin
+                seq_kind_q    <= WR_RESTORE;
+                seq_outcome_q <= OUTCOME_VERIFY_FAIL;
               end else begin
-                sq_kind_q    <= WR_COMMIT;
-                sq_outcome_q <= OUTCOME_REPAIRED;
+                seq_kind_q    <= WR_COMMIT;
+                seq_outcome_q <= OUTCOME_REPAIRED;
               end
-            end else if (sq_group_phase) begin
-              sq_state_q <= SQ_SCAN;
-              if (sq_group == LAST_GROUP) begin
-                sq_phase_q <= PH_BIT;
-                sq_io_q    <= {IO_IDX_W{1'b0}};
+            end else if (seq_group_phase) begin
+              seq_state_q <= SQ_SCAN;
+              if (seq_group == LAST_GROUP) begin
+                seq_phase_q <= PH_BIT;
+                seq_io_q    <= {IO_IDX_W{1'b0}};
               end else begin
-                sq_io_q <= {sq_group + 1'b1, 3'b000};
+                seq_io_q <= {seq_group + 1'b1, {IO_BIT_W{1'b0}}};
               end
-            end else if (sq_io_q != LAST_IO) begin
-              sq_state_q <= SQ_SCAN;
-              sq_io_q    <= sq_io_q + 1'b1;
-            end else if (sq_spare_q) begin
-              sq_state_q <= SQ_WRITE;
-              sq_kind_q  <= WR_RESTORE;
+            end else if (seq_io_q != LAST_IO) begin
+              seq_state_q <= SQ_SCAN;
+              seq_io_q    <= seq_io_q + 1'b1;
+            end else if (seq_spare_q) begin
+              seq_state_q <= SQ_WRITE;
+              seq_kind_q  <= WR_RESTORE;
             end else begin
-              sq_state_q <= SQ_CHECK;
+              seq_state_q <= SQ_CHECK;
             end
           end
         end
 
         // end on overflow or an empty map, else analyse
-        // The start is registered, so it comes at least four cycles after the last cell.
+        // The analysis start is registered, which keeps it four cycles clear of the last cell
+        // even when the last I/O sub-run leads straight here.
         SQ_CHECK: begin
-          if (sq_stop || an_overflow || an_empty) begin
-            sq_state_q <= SQ_RELEASE;
-            sq_start_q <= 1'b1;
-            if (sq_stop) sq_outcome_q <= OUTCOME_ABORTED;
-            else if (an_overflow) sq_outcome_q <= OUTCOME_OVERFLOW;
-            else sq_outcome_q <= OUTCOME_NOT_REPRODUCED;
+          if (seq_stop || an_overflow || an_empty) begin
+            seq_state_q <= SQ_RELEASE;
+            seq_start_q <= 1'b1;
+            if (seq_stop) seq_outcome_q <= OUTCOME_ABORTED;
+            else if (an_overflow) seq_outcome_q <= OUTCOME_OVERFLOW;
+            else seq_outcome_q <= OUTCOME_NOT_REPRODUCED;
           end else begin
-            sq_state_q      <= SQ_BIRA;
-            sq_bira_start_q <= 1'b1;
+            seq_state_q      <= SQ_BIRA;
+            seq_bira_start_q <= 1'b1;
           end
         end
 
         SQ_BIRA: begin
-          if (sq_stop) begin
-            sq_state_q   <= SQ_RELEASE;
-            sq_start_q   <= 1'b1;
-            sq_outcome_q <= OUTCOME_ABORTED;
+          if (seq_stop) begin
+            seq_state_q   <= SQ_RELEASE;
+            seq_start_q   <= 1'b1;
+            seq_outcome_q <= OUTCOME_ABORTED;
           end else if (an_bira_done) begin
             if (an_bira_ok) begin
-              sq_state_q <= SQ_WRITE;
-              sq_kind_q  <= WR_TENTATIVE;
+              seq_state_q <= SQ_WRITE;
+              seq_kind_q  <= WR_TENTATIVE;
             end else begin
-              sq_state_q   <= SQ_RELEASE;
-              sq_start_q   <= 1'b1;
-              sq_outcome_q <= OUTCOME_NO_COVER;
+              seq_state_q   <= SQ_RELEASE;
+              seq_start_q   <= 1'b1;
+              seq_outcome_q <= OUTCOME_NO_COVER;
             end
           end
         end
 
         // leave isolation and report the outcome
         SQ_RELEASE: begin
-          if (eng_done) sq_state_q <= SQ_REPORT;
+          if (eng_done) seq_state_q <= SQ_REPORT;
         end
 
         SQ_REPORT: begin
-          if (sq_stop || sq_mem_q == LAST_MEM) begin
-            sq_state_q <= SQ_IDLE;
-            sq_done_q  <= 1'b1;
+          if (seq_stop || seq_mem_q == LAST_MEM) begin
+            seq_state_q <= SQ_IDLE;
+            seq_done_q  <= 1'b1;
           end else begin
-            sq_state_q <= SQ_NEXT;
-            sq_mem_q   <= sq_mem_q + 1'b1;
+            seq_state_q <= SQ_NEXT;
+            seq_mem_q   <= seq_mem_q + 1'b1;
           end
         end
 
-        default: sq_state_q <= SQ_IDLE;
+        default: seq_state_q <= SQ_IDLE;
       endcase
     end
   end
 
   // Keep the segment as read for every restore
-  wire [SEG_W-1:0] sq_orig_q;
+  wire [SEG_W-1:0] seq_orig_q;
 
   wm_gated_reg #(
       .WIDTH    (SEG_W),
@@ -465,83 +467,85 @@ module wm_repair_seq (
   ) u_orig (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   ((sq_state_q == SQ_READ) & ch_ack),
+      .en   ((seq_state_q == SQ_READ) & ch_ack),
       .d    (ch_rdata[SEG_W-1:0]),
-      .q    (sq_orig_q)
+      .q    (seq_orig_q)
   );
 
-  reg [SEG_MAX_W-1:0] sq_orig_ext;
+  reg [SEG_MAX_W-1:0] seq_orig_ext;
 
   always @(*) begin
-    sq_orig_ext            = {SEG_MAX_W{1'b0}};
-    sq_orig_ext[SEG_W-1:0] = sq_orig_q;
+    seq_orig_ext            = {SEG_MAX_W{1'b0}};
+    seq_orig_ext[SEG_W-1:0] = seq_orig_q;
   end
 
   // Prove the new spares on commit
-  reg     [SEG_MAX_W-1:0] sq_commit_seg;
+  reg     [SEG_MAX_W-1:0] seq_commit_seg;
   integer                 spare;
 
   always @(*) begin
-    sq_commit_seg = an_new_seg;
+    seq_commit_seg = an_new_seg;
     for (spare = 0; spare < SPARE_ROWS; spare = spare + 1) begin
       if (an_new_mask[spare]) begin
-        sq_commit_seg[wm_seg_row_lsb(SHAPE, spare)+SPF_PENDING] = 1'b1;
-        sq_commit_seg[wm_seg_row_lsb(SHAPE, spare)+SPF_TEST]    = 1'b0;
+        seq_commit_seg[wm_seg_row_lsb(SHAPE, spare)+SPF_PENDING] = 1'b1;
+        seq_commit_seg[wm_seg_row_lsb(SHAPE, spare)+SPF_TEST]    = 1'b0;
       end
     end
     for (spare = 0; spare < SPARE_COLS; spare = spare + 1) begin
       if (an_new_mask[MAX_SPARE_ROWS+spare]) begin
-        sq_commit_seg[wm_seg_col_lsb(SHAPE, spare)+SPF_PENDING] = 1'b1;
-        sq_commit_seg[wm_seg_col_lsb(SHAPE, spare)+SPF_TEST]    = 1'b0;
+        seq_commit_seg[wm_seg_col_lsb(SHAPE, spare)+SPF_PENDING] = 1'b1;
+        seq_commit_seg[wm_seg_col_lsb(SHAPE, spare)+SPF_TEST]    = 1'b0;
       end
     end
   end
 
   // Choose the written segment
-  reg [SEG_MAX_W-1:0] sq_wdata;
+  reg [SEG_MAX_W-1:0] seq_wdata;
 
   always @(*) begin
-    case (sq_kind_q)
-      WR_TMAP:      sq_wdata = an_tmap_seg;
-      WR_TENTATIVE: sq_wdata = an_new_seg;
-      WR_COMMIT:    sq_wdata = sq_commit_seg;
-      default:      sq_wdata = sq_orig_ext;
+    case (seq_kind_q)
+      WR_TMAP:      seq_wdata = an_tmap_seg;
+      WR_TENTATIVE: seq_wdata = an_new_seg;
+      WR_COMMIT:    seq_wdata = seq_commit_seg;
+      default:      seq_wdata = seq_orig_ext;
     endcase
   end
 
   // Select the memory under repair
-  reg     [NMEM-1:0] sq_mask;
+  reg     [NMEM-1:0] seq_mask;
   integer            mem;
 
   always @(*) begin
-    for (mem = 0; mem < NMEM; mem = mem + 1) sq_mask[mem] = sq_mem_q == mem[CMD_IDX_W-1:0];
+    for (mem = 0; mem < NMEM; mem = mem + 1) seq_mask[mem] = seq_mem_q == mem[CMD_IDX_W-1:0];
   end
 
   // Decode the compare mask, all ones outside group and I/O sub-runs
-  reg     [MAX_DW-1:0] sq_iosel;
+  // The mask changes only while the engine is idle between sub-runs, so its path to the collar
+  // compare can take a multicycle exception like the readout sweep's.
+  reg     [MAX_DW-1:0] seq_compare_mask;
   integer              io;
 
   always @(*) begin
     for (io = 0; io < MAX_DW; io = io + 1) begin
-      sq_iosel[io] = ~sq_in_sub | sq_verify_phase | (io >= DW) |
-          ((sq_group == io[IO_IDX_W-1:3]) & (sq_group_phase | (sq_io_q[2:0] == io[2:0])));
+      seq_compare_mask[io] = ~seq_in_sub | seq_verify_phase | (io >= DW) |
+          ((seq_group == io[IO_IDX_W-1:IO_BIT_W]) & (seq_group_phase | (seq_io_q[IO_BIT_W-1:0] == io[IO_BIT_W-1:0])));
     end
   end
 
   // Record the outcome of each memory
-  wire [STATUS_W-1:0] sq_status_q;
-  reg  [STATUS_W-1:0] sq_status_d;
-  wire                sq_repaired = sq_outcome_q == OUTCOME_REPAIRED;
-  wire                sq_aborted = sq_outcome_q == OUTCOME_ABORTED;
+  wire [STATUS_W-1:0] seq_status_q;
+  reg  [STATUS_W-1:0] seq_status_d;
+  wire                seq_repaired = seq_outcome_q == OUTCOME_REPAIRED;
+  wire                seq_was_aborted = seq_outcome_q == OUTCOME_ABORTED;
 
   always @(*) begin
-    sq_status_d                                   = {STATUS_W{1'b0}};
-    sq_status_d[RSTAT_MEM_LSB+:CMD_IDX_W]         = sq_mem_q;
-    sq_status_d[RSTAT_OUTCOME_LSB+:OUTCOME_W]     = sq_outcome_q;
-    sq_status_d[RSTAT_NEW_LSB+:MAX_SPARES]        = an_new_mask & {MAX_SPARES{sq_repaired}};
-    sq_status_d[RSTAT_BAD_LSB+:MAX_SPARES]        = an_bad_mask & {MAX_SPARES{~sq_aborted}};
-    sq_status_d[RSTAT_SUPERSEDED_LSB+:MAX_SPARES] = an_super_mask & {MAX_SPARES{sq_repaired}};
-    if (run_start) sq_status_d = {STATUS_W{1'b0}};
+    seq_status_d                                   = {STATUS_W{1'b0}};
+    seq_status_d[RSTAT_MEM_LSB+:CMD_IDX_W]         = seq_mem_q;
+    seq_status_d[RSTAT_OUTCOME_LSB+:OUTCOME_W]     = seq_outcome_q;
+    seq_status_d[RSTAT_NEW_LSB+:MAX_SPARES]        = an_new_mask & {MAX_SPARES{seq_repaired}};
+    seq_status_d[RSTAT_BAD_LSB+:MAX_SPARES]        = an_bad_mask & {MAX_SPARES{~seq_was_aborted}};
+    seq_status_d[RSTAT_SUPERSEDED_LSB+:MAX_SPARES] = an_super_mask & {MAX_SPARES{seq_repaired}};
+    if (run_start) seq_status_d = {STATUS_W{1'b0}};
   end
 
   wm_gated_reg #(
@@ -550,39 +554,39 @@ module wm_repair_seq (
   ) u_status (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (run_start | sq_in_report),
-      .d    (sq_status_d),
-      .q    (sq_status_q)
+      .en   (run_start | seq_in_report),
+      .d    (seq_status_d),
+      .q    (seq_status_q)
   );
 
-  wire sq_unused = an_bira_busy;
+  wire seq_unused = an_bira_busy;
 
   // Drive the engine, the analysis unit and the chain
-  assign seq_eng_start     = sq_start_q;
-  assign seq_eng_mask      = sq_mask;
-  assign seq_eng_keep      = (sq_state_q == SQ_ENABLE) | sq_in_sub;
-  assign seq_eng_cmd_only  = (sq_state_q == SQ_ENABLE) | (sq_state_q == SQ_RELEASE);
-  assign seq_eng_skip_walk = sq_in_sub | (sq_state_q == SQ_RELEASE);
-  assign seq_eng_halt      = sq_abort_q | (sq_in_sub & an_overflow & ~sq_spare_q);
-  assign seq_iosel         = sq_iosel;
+  assign seq_eng_start     = seq_start_q;
+  assign seq_eng_mask      = seq_mask;
+  assign seq_eng_keep      = (seq_state_q == SQ_ENABLE) | seq_in_sub;
+  assign seq_eng_cmd_only  = (seq_state_q == SQ_ENABLE) | (seq_state_q == SQ_RELEASE);
+  assign seq_eng_skip_walk = seq_in_sub | (seq_state_q == SQ_RELEASE);
+  assign seq_eng_halt      = seq_abort_q | (seq_in_sub & an_overflow & ~seq_spare_q);
+  assign seq_iosel         = seq_compare_mask;
 
-  assign an_clear          = (sq_state_q == SQ_READ) & ch_ack;
+  assign an_clear          = (seq_state_q == SQ_READ) & ch_ack;
   assign an_seg            = ch_rdata;
-  assign an_spare_pass     = sq_spare_q;
-  assign an_cell_valid     = sq_in_sub & sq_bit_phase & lag_fail;
-  assign an_cell_row       = wm_shape_phys_row(SHAPE, sq_addr_ext);
-  assign an_cell_io        = sq_io_q;
-  assign an_bira_start     = sq_bira_start_q;
+  assign an_spare_pass     = seq_spare_q;
+  assign an_cell_valid     = seq_in_sub & seq_bit_phase & lag_fail;
+  assign an_cell_row       = wm_shape_phys_row(SHAPE, seq_addr_ext);
+  assign an_cell_io        = seq_io_q;
+  assign an_bira_start     = seq_bira_start_q;
 
-  assign ch_req            = (sq_state_q == SQ_READ) | sq_in_write;
-  assign ch_write          = sq_in_write;
-  assign ch_mem            = sq_mem_q;
-  assign ch_wdata          = sq_wdata;
+  assign ch_req            = (seq_state_q == SQ_READ) | seq_in_write;
+  assign ch_write          = seq_in_write;
+  assign ch_mem            = seq_mem_q;
+  assign ch_wdata          = seq_wdata;
 
-  assign seq_busy          = sq_state_q != SQ_IDLE;
-  assign seq_done          = sq_done_late_q;
-  assign seq_aborted       = sq_abort_q;
-  assign seq_report        = sq_report_q;
-  assign seq_status        = sq_status_q;
+  assign seq_busy          = seq_state_q != SQ_IDLE;
+  assign seq_done          = seq_done_late_q;
+  assign seq_aborted       = seq_abort_q;
+  assign seq_report        = seq_report_q;
+  assign seq_status        = seq_status_q;
 
 endmodule
