@@ -26,6 +26,7 @@ rtl/bist/wm_lag.v
 rtl/bist/wm_diag.v
 rtl/bist/wm_ctrl.v
 // repair
+rtl/repair/wm_repair_seg.v
 rtl/repair/wm_repair_chain.v
 // collar
 rtl/collar/wm_spine.v

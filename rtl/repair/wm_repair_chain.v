@@ -24,6 +24,23 @@ module wm_repair_chain (
   localparam integer LAST = NMEM - 1;
   localparam [CMD_IDX_W-1:0] LAST_MEM = LAST[CMD_IDX_W-1:0];
 
+  // VALID bit of every spare field
+  function [SEG_W-1:0] valid_mask;
+    input integer shape;
+    integer spare;
+    begin
+      valid_mask = {SEG_W{1'b0}};
+      for (spare = 0; spare < wm_shape_spare_rows(shape); spare = spare + 1) begin
+        valid_mask[wm_seg_row_lsb(shape, spare)+SPF_VALID] = 1'b1;
+      end
+      for (spare = 0; spare < wm_shape_spare_cols(shape); spare = spare + 1) begin
+        valid_mask[wm_seg_col_lsb(shape, spare)+SPF_VALID] = 1'b1;
+      end
+    end
+  endfunction
+
+  localparam [SEG_W-1:0] VALID_MASK = valid_mask(SHAPE);
+
   localparam integer ROT_W = 2;
   localparam [ROT_W-1:0] ROT_IDLE = 2'd0;
   localparam [ROT_W-1:0] ROT_PRIME = 2'd1;
@@ -41,24 +58,24 @@ module wm_repair_chain (
   input [NMEM-1:0] ch_iso;
   output [NMEM*SEG_MAX_W-1:0] ch_seg;
 
-  reg     [     ROT_W-1:0] rot_state_q;
-  reg                      rot_ack_q;
-  reg     [ CMD_IDX_W-1:0] rot_cursor_q;
-  reg     [ CMD_IDX_W-1:0] rot_mem_q;
-  reg                      rot_write_q;
-  reg                      rot_window_hit_q;
-  reg     [      NMEM-1:0] rot_inc_q;
-  wire    [  MAX_MEMS-1:0] rot_target;
-  wire                     rot_start;
-  wire                     rot_shift;
-  wire    [NMEM*SEG_W-1:0] seg_q;
-  reg     [NMEM*SEG_W-1:0] seg_link;
-  wire    [     SEG_W-1:0] chain_out;
-  wire    [     SEG_W-1:0] chain_top;
-  wire    [     SEG_W-1:0] window_q;
-  wire    [  MAX_MEMS-1:0] iso_pad;
-  wire    [  MAX_MEMS-1:0] inc_pad;
-  integer                  link;
+  reg  [     ROT_W-1:0] rot_state_q;
+  reg                   rot_ack_q;
+  reg  [ CMD_IDX_W-1:0] rot_cursor_q;
+  reg  [ CMD_IDX_W-1:0] rot_mem_q;
+  reg                   rot_write_q;
+  reg                   rot_window_hit_q;
+  reg                   rot_clear_q;
+  reg  [      NMEM-1:0] rot_inc_q;
+  wire [  MAX_MEMS-1:0] rot_target;
+  wire                  rot_start;
+  wire                  rot_shift;
+  wire [NMEM*SEG_W-1:0] seg_q;
+  wire [NMEM*SEG_W-1:0] seg_link;
+  wire [     SEG_W-1:0] chain_out;
+  wire [     SEG_W-1:0] chain_top;
+  wire [     SEG_W-1:0] window_q;
+  wire [  MAX_MEMS-1:0] iso_pad;
+  wire [  MAX_MEMS-1:0] inc_pad;
 
   // Widen the memory vectors to the index range
   generate
@@ -78,20 +95,23 @@ module wm_repair_chain (
   assign rot_target = {{(MAX_MEMS - 1) {1'b0}}, 1'b1} << ch_mem;
 
   // Rotation control
-  // The window is one more place in the ring, so a rotation is one shift per included segment
-  // and one more. The cursor walks every memory and shifts at each included one, which puts the
-  // segment of the memory under the cursor at the chain output as the cursor reaches it.
+  // The window is one more place in the ring, so a rotation takes one shift per included segment
+  // and one more. The cursor walks every memory and shifts at each included one, which brings
+  // the segment of the memory under the cursor to the chain output as the cursor reaches it.
+  // Reset starts a clearing rotation through every segment, because only the VALID bits have a
+  // reset flop. An access after reset therefore waits for it, NMEM + 2 cycles at most.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rot_state_q      <= ROT_IDLE;
+      rot_state_q      <= ROT_WALK;
       rot_ack_q        <= 1'b0;
       rot_cursor_q     <= {CMD_IDX_W{1'b0}};
       rot_mem_q        <= {CMD_IDX_W{1'b0}};
       rot_write_q      <= 1'b0;
       rot_window_hit_q <= 1'b0;
-      rot_inc_q        <= {NMEM{1'b0}};
+      rot_inc_q        <= {NMEM{1'b1}};
+      rot_clear_q      <= 1'b1;
     end else begin
-      rot_ack_q <= rot_state_q == ROT_CLOSE;
+      rot_ack_q <= rot_state_q == ROT_CLOSE && !rot_clear_q;
       if (rot_shift) rot_window_hit_q <= rot_state_q == ROT_WALK && rot_cursor_q == rot_mem_q;
 
       case (rot_state_q)
@@ -114,6 +134,7 @@ module wm_repair_chain (
         end
         default: begin
           rot_state_q <= ROT_IDLE;
+          rot_clear_q <= 1'b0;
         end
       endcase
     end
@@ -121,30 +142,33 @@ module wm_repair_chain (
 
   assign rot_shift = (rot_state_q == ROT_WALK && inc_pad[rot_cursor_q]) || rot_state_q == ROT_CLOSE;
 
-  // Bypass memories left out of the rotation
+  // Segments from the top of the chain down to its output
   // Link m is the value that enters segment m, from the nearest included segment above it.
-  always @(*) begin
-    seg_link[LAST*SEG_W+:SEG_W] = chain_top;
-    for (link = LAST - 1; link >= 0; link = link - 1) begin
-      seg_link[link*SEG_W+:SEG_W] = rot_inc_q[link+1] ? seg_q[(link+1)*SEG_W+:SEG_W] :
-          seg_link[(link+1)*SEG_W+:SEG_W];
-    end
-  end
+  assign seg_link[LAST*SEG_W+:SEG_W] = chain_top;
 
   genvar m;
   generate
     for (m = 0; m < NMEM; m = m + 1) begin : g_seg
-      // Hold segments outside the rotation by their clock
-      wm_gated_reg #(
-          .WIDTH    (SEG_W),
-          .HAS_RESET(1)
+      wire [SEG_W-1:0] link_out;
+
+      wm_repair_seg #(
+          .WIDTH     (SEG_W),
+          .VALID_MASK(VALID_MASK)
       ) u_seg (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .en   (rot_shift && rot_inc_q[m]),
-          .d    (seg_link[m*SEG_W+:SEG_W]),
-          .q    (seg_q[m*SEG_W+:SEG_W])
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .shift   (rot_shift),
+          .in_ring (rot_inc_q[m]),
+          .link_in (seg_link[m*SEG_W+:SEG_W]),
+          .link_out(link_out),
+          .seg     (seg_q[m*SEG_W+:SEG_W])
       );
+
+      if (m > 0) begin : g_link
+        assign seg_link[(m-1)*SEG_W+:SEG_W] = link_out;
+      end else begin : g_out
+        assign chain_out = link_out;
+      end
 
       if (SEG_W < SEG_MAX_W) begin : g_pad
         assign ch_seg[m*SEG_MAX_W+:SEG_MAX_W] = {
@@ -156,10 +180,9 @@ module wm_repair_chain (
     end
   endgenerate
 
-  assign chain_out = rot_inc_q[0] ? seg_q[SEG_W-1:0] : seg_link[SEG_W-1:0];
-
   // Merge the write as the target leaves the window
-  assign chain_top = (rot_window_hit_q && rot_write_q) ? ch_wdata[SEG_W-1:0] : window_q;
+  assign chain_top = rot_clear_q ? {SEG_W{1'b0}} :
+      (rot_window_hit_q && rot_write_q) ? ch_wdata[SEG_W-1:0] : window_q;
 
   // Merge window
   // The prime step copies the target alone into the window. That copy rides the rotation as the

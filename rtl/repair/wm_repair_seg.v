@@ -1,0 +1,58 @@
+// Repair chain segment
+
+module wm_repair_seg #(
+    parameter integer             WIDTH      = 44,
+    parameter         [WIDTH-1:0] VALID_MASK = {WIDTH{1'b0}}
+) (
+    input              clk,
+    input              rst_n,
+    input              shift,
+    input              in_ring,
+    input  [WIDTH-1:0] link_in,
+    output [WIDTH-1:0] link_out,
+    output [WIDTH-1:0] seg
+);
+
+  wire             seg_gclk;
+  wire [WIDTH-1:0] seg_bits;
+
+  // Hold the segment by its clock
+  wm_clk_gate u_gate (
+      .clk    (clk),
+      .en     (shift && in_ring),
+      .test_en(1'b0),
+      .gclk   (seg_gclk)
+  );
+
+  // Reset the VALID bits only
+  // The other bits clear as the chain shifts zeros through every segment after reset, and the
+  // macro ignores them while VALID is low.
+  genvar b;
+  generate
+    for (b = 0; b < WIDTH; b = b + 1) begin : g_bit
+      reg bit_q;
+
+      if (VALID_MASK[b]) begin : g_valid
+        always @(posedge seg_gclk or negedge rst_n) begin
+          if (!rst_n) begin
+            bit_q <= 1'b0;
+          end else begin
+            bit_q <= link_in[b];
+          end
+        end
+      end else begin : g_field
+        always @(posedge seg_gclk) begin
+          bit_q <= link_in[b];
+        end
+      end
+
+      assign seg_bits[b] = bit_q;
+    end
+  endgenerate
+
+  assign seg      = seg_bits;
+
+  // Bypass a segment left out of the rotation
+  assign link_out = in_ring ? seg_bits : link_in;
+
+endmodule
