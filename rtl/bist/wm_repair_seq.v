@@ -522,13 +522,23 @@ module wm_repair_seq (
   // Decode the compare mask, all ones outside group and I/O sub-runs
   // The mask changes only while the engine is idle between sub-runs, so its path to the collar
   // compare can take a multicycle exception like the readout sweep's.
-  reg     [MAX_DW-1:0] seq_compare_mask;
-  integer              io;
+  localparam integer GROUP_MAX = MAX_DW / IO_GROUP_W;
+
+  wire                     seq_open = ~seq_in_sub | seq_verify_phase;
+  reg     [ GROUP_MAX-1:0] seq_group_open;
+  reg     [IO_GROUP_W-1:0] seq_bit_open;
+  reg     [    MAX_DW-1:0] seq_compare_mask;
+  integer                  io;
 
   always @(*) begin
+    for (io = 0; io < GROUP_MAX; io = io + 1) begin
+      seq_group_open[io] = seq_open | (io >= GROUPS) | (seq_group == io[GROUP_W-1:0]);
+    end
+    for (io = 0; io < IO_GROUP_W; io = io + 1) begin
+      seq_bit_open[io] = seq_open | seq_group_phase | (seq_io_q[IO_BIT_W-1:0] == io[IO_BIT_W-1:0]);
+    end
     for (io = 0; io < MAX_DW; io = io + 1) begin
-      seq_compare_mask[io] = ~seq_in_sub | seq_verify_phase | (io >= DW) |
-          ((seq_group == io[IO_IDX_W-1:IO_BIT_W]) & (seq_group_phase | (seq_io_q[IO_BIT_W-1:0] == io[IO_BIT_W-1:0])));
+      seq_compare_mask[io] = seq_group_open[io/IO_GROUP_W] & seq_bit_open[io%IO_GROUP_W];
     end
   end
 
