@@ -32,6 +32,7 @@ rtl/repair/wm_spare_rec.v
 rtl/repair/wm_bira_order.v
 rtl/repair/wm_bira.v
 rtl/repair/wm_repair_an.v
+rtl/repair/wm_repair_seg.v
 rtl/repair/wm_repair_chain.v
 // collar
 rtl/collar/wm_spine.v

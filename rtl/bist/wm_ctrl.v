@@ -1,99 +1,179 @@
 // March controller
 
-module wm_ctrl #(
-    parameter integer SHAPE = 0,
-    parameter integer NMEM  = 1,
-    parameter integer MAXS  = 1
-) (
-    input          clk,
-    input          rst_n,
-    input  [  5:0] cfg_algo,
-    input  [  1:0] cfg_order,
-    input  [  1:0] cfg_bg,
-    input          cfg_stop_on_fail,
-    input          cfg_stop_at_en,
-    input  [  3:0] cfg_pause_shift,
-    input  [ 15:0] cfg_pause,
-    input  [ 15:0] cfg_diag_start,
-    input  [ 18:0] cfg_stop_at,
-    input          cfg_repair,
-    input          run_start,
-    input          batch_start,
-    input  [ 15:0] batch_mask,
-    input          abort,
-    input          hold,
-    output         batch_done,
-    output         batch_checked,
-    output [ 15:0] batch_fail,
-    output         batch_early,
-    output         list_stop,
-    output         busy,
-    output [  2:0] state,
-    output [  4:0] element,
-    output         wrapper_abort,
-    output         fetch_req,
-    output [  5:0] fetch_addr,
-    input          fetch_gnt,
-    input          fetch_valid,
-    input  [ 19:0] fetch_data,
-    output [  1:0] sp_op,
-    output [ 10:0] sp_addr,
-    output         sp_x,
-    output         sp_y,
-    output [127:0] iosel,
-    input  [ 15:0] ret_fail,
-    input          fifo_pop,
-    output [ 18:0] diag_head,
-    output         diag_head_valid,
-    output [ 15:0] diag_map,
-    output [  2:0] diag_count,
-    output         diag_overflow,
-    output         diag_stopped,
-    output         diag_filled,
-    output [ 15:0] diag_dropped,
-    output         overflow_evt,
-    output         fail_evt,
-    input          readout_go,
-    input  [  3:0] readout_collar,
-    input  [  1:0] readout_window,
-    output         readout_busy,
-    output [ 31:0] readout_data,
-    output         an_clear,
-    output [ 43:0] an_seg,
-    input  [ 43:0] an_tmap_seg,
-    input          an_has_unused,
-    output         an_spare_pass,
-    output         an_cell_valid,
-    output [  8:0] an_cell_row,
-    output [  6:0] an_cell_io,
-    input          an_overflow,
-    input          an_empty,
-    output         an_bira_start,
-    input          an_bira_busy,
-    input          an_bira_done,
-    input          an_bira_ok,
-    input  [ 43:0] an_new_seg,
-    input  [  3:0] an_new_mask,
-    input  [  3:0] an_bad_mask,
-    input  [  3:0] an_super_mask,
-    output         ch_req,
-    output         ch_write,
-    output [  3:0] ch_mem,
-    output [ 43:0] ch_wdata,
-    input          ch_ack,
-    input  [ 43:0] ch_rdata,
-    output         repair_report,
-    output [ 19:0] repair_status
+module wm_ctrl (
+    clk,
+    rst_n,
+    cfg_algo,
+    cfg_order,
+    cfg_bg,
+    cfg_stop_on_fail,
+    cfg_stop_at_en,
+    cfg_pause_shift,
+    cfg_pause,
+    cfg_diag_start,
+    cfg_stop_at,
+    cfg_repair,
+    run_start,
+    batch_start,
+    batch_mask,
+    abort,
+    hold,
+    batch_done,
+    batch_checked,
+    batch_fail,
+    batch_early,
+    list_stop,
+    busy,
+    state,
+    element,
+    wrapper_abort,
+    fetch_req,
+    fetch_addr,
+    fetch_gnt,
+    fetch_valid,
+    fetch_data,
+    sp_op,
+    sp_addr,
+    sp_x,
+    sp_y,
+    iosel,
+    ret_fail,
+    fifo_pop,
+    diag_head,
+    diag_head_valid,
+    diag_map,
+    diag_count,
+    diag_overflow,
+    diag_stopped,
+    diag_filled,
+    diag_dropped,
+    overflow_evt,
+    fail_evt,
+    readout_go,
+    readout_collar,
+    readout_window,
+    readout_busy,
+    readout_data,
+    an_clear,
+    an_seg,
+    an_tmap_seg,
+    an_has_unused,
+    an_spare_pass,
+    an_cell_valid,
+    an_cell_row,
+    an_cell_io,
+    an_overflow,
+    an_empty,
+    an_bira_start,
+    an_bira_busy,
+    an_bira_done,
+    an_bira_ok,
+    an_new_seg,
+    an_new_mask,
+    an_bad_mask,
+    an_super_mask,
+    ch_req,
+    ch_write,
+    ch_mem,
+    ch_wdata,
+    ch_ack,
+    ch_rdata,
+    repair_report,
+    repair_status
 );
+
+  parameter integer SHAPE = 0;
+  parameter integer NMEM = 1;
+  parameter integer MAXS = 1;
+  parameter integer REPAIR = 0;
 
   `include "wm_shapes.vh"
   `include "wm_opcodes.vh"
   `include "wm_regmap.vh"
   `include "wm_repair.vh"
 
+  input clk;
+  input rst_n;
+  input [ALGO_W-1:0] cfg_algo;
+  input [ORDER_W-1:0] cfg_order;
+  input [BG_W-1:0] cfg_bg;
+  input cfg_stop_on_fail;
+  input cfg_stop_at_en;
+  input [PAUSE_SHIFT_W-1:0] cfg_pause_shift;
+  input [PAUSE_W-1:0] cfg_pause;
+  input [DIAG_N_W-1:0] cfg_diag_start;
+  input [STOP_AT_W-1:0] cfg_stop_at;
+  input cfg_repair;
+  input run_start;
+  input batch_start;
+  input [MAX_MEMS-1:0] batch_mask;
+  input abort;
+  input hold;
+  output batch_done;
+  output batch_checked;
+  output [MAX_MEMS-1:0] batch_fail;
+  output batch_early;
+  output list_stop;
+  output busy;
+  output [CST_W-1:0] state;
+  output [ELEM_IDX_W-1:0] element;
+  output wrapper_abort;
+  output fetch_req;
+  output [FETCH_ADDR_W-1:0] fetch_addr;
+  input fetch_gnt;
+  input fetch_valid;
+  input [ELEM_W-1:0] fetch_data;
+  output [OP_W-1:0] sp_op;
+  output [MAX_AW-1:0] sp_addr;
+  output sp_x;
+  output sp_y;
+  output [MAX_DW-1:0] iosel;
+  input [MAX_MEMS-1:0] ret_fail;
+  input fifo_pop;
+  output [STOP_AT_W-1:0] diag_head;
+  output diag_head_valid;
+  output [MAX_MEMS-1:0] diag_map;
+  output [DIAG_COUNT_W-1:0] diag_count;
+  output diag_overflow;
+  output diag_stopped;
+  output diag_filled;
+  output [DROP_W-1:0] diag_dropped;
+  output overflow_evt;
+  output fail_evt;
+  input readout_go;
+  input [ROUT_COLLAR_W-1:0] readout_collar;
+  input [ROUT_WINDOW_W-1:0] readout_window;
+  output readout_busy;
+  output [REG_DATA_W-1:0] readout_data;
+  output an_clear;
+  output [SEG_MAX_W-1:0] an_seg;
+  input [SEG_MAX_W-1:0] an_tmap_seg;
+  input an_has_unused;
+  output an_spare_pass;
+  output an_cell_valid;
+  output [MAX_ROW_W-1:0] an_cell_row;
+  output [IO_IDX_W-1:0] an_cell_io;
+  input an_overflow;
+  input an_empty;
+  output an_bira_start;
+  input an_bira_busy;
+  input an_bira_done;
+  input an_bira_ok;
+  input [SEG_MAX_W-1:0] an_new_seg;
+  input [MAX_SPARES-1:0] an_new_mask;
+  input [MAX_SPARES-1:0] an_bad_mask;
+  input [MAX_SPARES-1:0] an_super_mask;
+  output ch_req;
+  output ch_write;
+  output [CMD_IDX_W-1:0] ch_mem;
+  output [SEG_MAX_W-1:0] ch_wdata;
+  input ch_ack;
+  input [SEG_MAX_W-1:0] ch_rdata;
+  output repair_report;
+  output [RSTAT_W-1:0] repair_status;
+
   localparam integer AW = wm_shape_aw(SHAPE);
   localparam integer DW = wm_shape_dw(SHAPE);
-  localparam integer REPAIRABLE = wm_shape_repairable(SHAPE);
 
   // Narrow the collar vectors to the cluster
   reg [NMEM-1:0] ctrl_batch_mask;
@@ -111,30 +191,30 @@ module wm_ctrl #(
   endgenerate
 
   // March engine
-  wire            eng_fill_stop;
-  wire [     1:0] eng_op;
-  wire [  AW-1:0] eng_addr;
-  wire            eng_busy;
-  wire [     4:0] eng_elem;
-  wire [     2:0] eng_last_op;
-  wire            eng_down;
-  wire            eng_stopped;
-  wire            eng_done;
-  wire [NMEM-1:0] eng_mask;
-  wire [     2:0] eng_state;
-  wire            eng_early;
-  wire [   127:0] diag_iosel;
+  wire              eng_fill_stop;
+  wire [       1:0] eng_op;
+  wire [    AW-1:0] eng_addr;
+  wire              eng_busy;
+  wire [       4:0] eng_elem;
+  wire [       2:0] eng_last_op;
+  wire              eng_down;
+  wire              eng_stopped;
+  wire              eng_done;
+  wire [  NMEM-1:0] eng_mask;
+  wire [ CST_W-1:0] eng_state;
+  wire              eng_early;
+  wire [MAX_DW-1:0] diag_iosel;
 
   // Repair phase controls, idle values where the shape has no spares
-  wire            seq_busy;
-  wire            seq_eng_start;
-  wire [NMEM-1:0] seq_eng_mask;
-  wire            seq_eng_keep;
-  wire            seq_eng_cmd_only;
-  wire            seq_eng_skip_walk;
-  wire            seq_eng_halt;
-  wire [   127:0] seq_iosel;
-  wire            eng_start = batch_start | seq_eng_start;
+  wire              seq_busy;
+  wire              seq_eng_start;
+  wire [  NMEM-1:0] seq_eng_mask;
+  wire              seq_eng_keep;
+  wire              seq_eng_cmd_only;
+  wire              seq_eng_skip_walk;
+  wire              seq_eng_halt;
+  wire [     127:0] seq_iosel;
+  wire              eng_start = batch_start | seq_eng_start;
 
   wm_march_engine #(
       .SHAPE(SHAPE),
@@ -280,10 +360,19 @@ module wm_ctrl #(
   wire ctrl_repair_next;
 
   generate
-    if (REPAIRABLE != 0) begin : g_repair
+    if (REPAIR != 0) begin : g_repair
       wire seq_lag_fail = |lag_fail_map;
 
-      assign ctrl_repair_next = cfg_repair & ~eng_early & |ctrl_fail_q;
+      reg  ctrl_stop_seen_q;
+
+      // Skip the repair phase after an abort in the drain, which the engine no longer sees
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) ctrl_stop_seen_q <= 1'b0;
+        else if (batch_start) ctrl_stop_seen_q <= 1'b0;
+        else if ((abort || hold) && eng_busy && !seq_busy) ctrl_stop_seen_q <= 1'b1;
+      end
+
+      assign ctrl_repair_next = cfg_repair & ~eng_early & ~ctrl_stop_seen_q & |ctrl_fail_q;
 
       wm_repair_seq #(
           .SHAPE(SHAPE),
@@ -364,7 +453,7 @@ module wm_ctrl #(
       assign ch_mem            = {CMD_IDX_W{1'b0}};
       assign ch_wdata          = {SEG_MAX_W{1'b0}};
       assign repair_report     = 1'b0;
-      assign repair_status     = 20'd0;
+      assign repair_status     = {RSTAT_W{1'b0}};
     end
   endgenerate
 

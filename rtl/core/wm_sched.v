@@ -1,51 +1,79 @@
 // Power-budget scheduler
 
-module wm_sched #(
-    parameter integer        NC       = 4,
-    parameter integer        NM       = 48,
-    parameter         [ 7:0] CL_SHAPE = 8'h90,
-    parameter         [19:0] CL_MEMS  = 20'h84108
-) (
-    input clk,
-    input rst_n,
-
-    // run control
-    input            run_start,
-    input [  NC-1:0] run_abort,
-    input [  NC-1:0] cl_hold,
-    input [     9:0] cfg_budget,
-    input [  NM-1:0] cfg_run_sel,
-    input [NM*4-1:0] cfg_weight,
-
-    // controllers
-    input  [   NC-1:0] ctrl_busy,
-    input  [   NC-1:0] ctrl_batch_done,
-    input  [   NC-1:0] ctrl_checked,
-    input  [NC*16-1:0] ctrl_batch_fail,
-    input  [   NC-1:0] ctrl_batch_early,
-    input  [   NC-1:0] ctrl_list_stop,
-    input  [   NC-1:0] ctrl_report,
-    input  [NC*20-1:0] ctrl_report_data,
-    output [   NC-1:0] ctrl_batch_start,
-    output [NC*16-1:0] ctrl_batch_mask,
-    output [   NC-1:0] ctrl_abort,
-
-    // status
-    output [NM*4-1:0] sched_result,
-    output [  NC-1:0] sched_busy,
-    output [  NC-1:0] sched_done,
-    output            sched_aborted,
-    output [  NC-1:0] sched_done_evt,
-    output            sched_fail_evt,
-    output            sched_unrep_evt,
-    output            sched_abort_evt
+module wm_sched (
+    clk,
+    rst_n,
+    run_start,
+    run_abort,
+    cl_hold,
+    cfg_budget,
+    cfg_run_sel,
+    cfg_weight,
+    ctrl_busy,
+    ctrl_batch_done,
+    ctrl_checked,
+    ctrl_batch_fail,
+    ctrl_batch_early,
+    ctrl_list_stop,
+    ctrl_report,
+    ctrl_report_data,
+    ctrl_batch_start,
+    ctrl_batch_mask,
+    ctrl_abort,
+    sched_result,
+    sched_busy,
+    sched_done,
+    sched_aborted,
+    sched_done_evt,
+    sched_fail_evt,
+    sched_unrep_evt,
+    sched_abort_evt
 );
+
+  parameter integer NC = 4;
+  parameter integer NM = 48;
+  parameter [7:0] CL_SHAPE = 8'h90;
+  parameter [19:0] CL_MEMS = 20'h84108;
 
   `include "wm_shapes.vh"
   `include "wm_opcodes.vh"
   `include "wm_cluster.vh"
   `include "wm_regmap.vh"
   `include "wm_repair.vh"
+
+  input clk;
+  input rst_n;
+
+  // run control
+  input run_start;
+  input [NC-1:0] run_abort;
+  input [NC-1:0] cl_hold;
+  input [BUDGET_W-1:0] cfg_budget;
+  input [NM-1:0] cfg_run_sel;
+  input [NM*WEIGHT_W-1:0] cfg_weight;
+
+  // controllers
+  input [NC-1:0] ctrl_busy;
+  input [NC-1:0] ctrl_batch_done;
+  input [NC-1:0] ctrl_checked;
+  input [NC*MAX_MEMS-1:0] ctrl_batch_fail;
+  input [NC-1:0] ctrl_batch_early;
+  input [NC-1:0] ctrl_list_stop;
+  input [NC-1:0] ctrl_report;
+  input [NC*RSTAT_W-1:0] ctrl_report_data;
+  output [NC-1:0] ctrl_batch_start;
+  output [NC*MAX_MEMS-1:0] ctrl_batch_mask;
+  output [NC-1:0] ctrl_abort;
+
+  // status
+  output [NM*RES_W-1:0] sched_result;
+  output [NC-1:0] sched_busy;
+  output [NC-1:0] sched_done;
+  output sched_aborted;
+  output [NC-1:0] sched_done_evt;
+  output sched_fail_evt;
+  output sched_unrep_evt;
+  output sched_abort_evt;
 
   localparam integer SLOT_W = 2;
   localparam integer BATCH_W = 8;
@@ -159,12 +187,12 @@ module wm_sched #(
 
         // Map the repair outcome of one memory to its result
         wire checked_s = (state_q == ST_RUN) & ctrl_checked[c];
-        wire [3:0] report_mem_s = ctrl_report_data[c*20+RSTAT_MEM_LSB+:4];
-        wire [OUTCOME_W-1:0] outcome_s = ctrl_report_data[c*20+RSTAT_OUTCOME_LSB+:OUTCOME_W];
+        wire [3:0] report_mem_s = ctrl_report_data[c*RSTAT_W+RSTAT_MEM_LSB+:4];
+        wire [OUTCOME_W-1:0] outcome_s = ctrl_report_data[c*RSTAT_W+RSTAT_OUTCOME_LSB+:OUTCOME_W];
         wire report_s = (state_q == ST_RUN) & ctrl_report[c];
         wire not_reproduced_s = outcome_s == OUTCOME_NOT_REPRODUCED;
-        wire status_unused_s = |{ctrl_report_data[c*20+RSTAT_OUTCOME_LSB+OUTCOME_W+:1],
-            ctrl_report_data[c*20+RSTAT_NEW_LSB+:12]};
+        wire status_unused_s = |{ctrl_report_data[c*RSTAT_W+RSTAT_OUTCOME_LSB+OUTCOME_W+:1],
+            ctrl_report_data[c*RSTAT_W+RSTAT_NEW_LSB+:12]};
         reg [RES_STORE_W-1:0] report_result_s;
 
         always @(*) begin
