@@ -14,8 +14,6 @@ module wm_bira_order (
     ord_cover,
     ord_rows_used,
     ord_cols_used,
-    ord_rowsel,
-    ord_colsel,
     ord_row_hit,
     ord_io_hit
 );
@@ -39,22 +37,22 @@ module wm_bira_order (
 
   // Index casts
   // verilator lint_off UNUSEDSIGNAL
-  function [ENT_W-1:0] ent_of;
+  function automatic [ENT_W-1:0] ent_of;
     input integer value;
     ent_of = value[ENT_W-1:0];
   endfunction
 
-  function [POS_W-1:0] pos_of;
+  function automatic [POS_W-1:0] pos_of;
     input integer value;
     pos_of = value[POS_W-1:0];
   endfunction
 
-  function [CNT_W-1:0] used_of;
+  function automatic [CNT_W-1:0] used_of;
     input integer value;
     used_of = value[CNT_W-1:0];
   endfunction
 
-  function [CNT_W:0] cnt_of;
+  function automatic [CNT_W:0] cnt_of;
     input integer value;
     cnt_of = value[CNT_W:0];
   endfunction
@@ -73,21 +71,22 @@ module wm_bira_order (
   output ord_cover;
   output [CNT_W-1:0] ord_rows_used;
   output [CNT_W-1:0] ord_cols_used;
-  output [R*ENT_W-1:0] ord_rowsel;
-  output [C*POS_W-1:0] ord_colsel;
   output ord_row_hit;
   output ord_io_hit;
 
   // Test the cell against the chosen lines
-  reg             ord_fail_q;
-  reg [CNT_W-1:0] ord_rows_used;
-  reg [CNT_W-1:0] ord_cols_used;
-  reg             ord_row_hit;
-  reg             ord_io_hit;
-  reg             ord_next_col;
-  integer i, e;
+  wire [R*ENT_W-1:0] ord_rowsel;
+  wire [C*POS_W-1:0] ord_colsel;
+  reg                ord_fail_q;
+  reg  [  CNT_W-1:0] ord_rows_used;
+  reg  [  CNT_W-1:0] ord_cols_used;
+  reg                ord_row_hit;
+  reg                ord_io_hit;
+  reg                ord_next_col;
 
-  always @(*) begin
+  always @(*) begin : ord_hits
+    integer i, e;
+
     ord_row_hit   = 1'b0;
     ord_io_hit    = 1'b0;
     ord_rows_used = {CNT_W{1'b0}};

@@ -2,7 +2,6 @@
 
 module tb_bira_lane #(
     parameter int SHAPE = 0,
-    parameter int LANE  = 0,
     parameter int SEED  = 1
 ) (
     input  logic clk,
@@ -75,26 +74,27 @@ module tb_bira_lane #(
   endfunction
 
   // One map of the case file
-  int               map_id;
-  string            map_kind;
-  string            map_tags;
-  logic [SEG_W-1:0] map_seg;
-  logic [SEG_W-1:0] exp_tmap;
-  int               exp_unused;
-  int               exp_repairable;
-  int               exp_overflow_at;
-  int               exp_empty;
-  int               exp_bad;
-  int               exp_spare_count;
-  int               exp_main_count;
-  int unsigned      exp_spare_hash;
-  int unsigned      exp_main_hash;
-  int               spare_runs       [$][6];
-  int               main_runs        [$][6];
-  int               map_errors;
+  int                      map_id;
+  string                   map_kind;
+  string                   map_tags;
+  logic        [SEG_W-1:0] map_seg;
+  logic        [SEG_W-1:0] exp_tmap;
+  int                      exp_unused;
+  int                      exp_repairable;
+  int                      exp_overflow_at;
+  int                      exp_empty;
+  int                      exp_bad;
+  int                      exp_spare_count;
+  int                      exp_main_count;
+  int unsigned             exp_spare_hash;
+  int unsigned             exp_main_hash;
+  int                      spare_runs      [$][6];
+  int                      main_runs       [$][6];
+  int                      map_errors;
 
   task automatic error(input string text);
-    if (errors < MAX_PRINT) $display("[%s] ERROR map %0d (%s %s): %s", NAME, map_id, map_kind, map_tags, text);
+    if (errors < MAX_PRINT)
+      $display("[%s] ERROR map %0d (%s %s): %s", NAME, map_id, map_kind, map_tags, text);
     errors++;
     map_errors++;
   endtask
@@ -108,14 +108,16 @@ module tb_bira_lane #(
   task automatic read_map(input int fd, output bit found);
     string line;
     string word;
-    int    run     [6];
+    int    run    [6];
     int    count;
     bit    in_map;
     spare_runs.delete();
     main_runs.delete();
     in_map = 0;
     found  = 0;
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       line = "";
       void'($fgets(line, fd));
       if (line.len() < 2 || line[0] == "#") continue;
@@ -138,15 +140,31 @@ module tb_bira_lane #(
             ) != 4)
           file_error({"bad exp record: ", line});
         "s", "m": begin
-          count = $sscanf(line.substr(2, line.len() - 1), "%d %d %d %d %d %d", run[0], run[1],
-                          run[2], run[3], run[4], run[5]);
+          count = $sscanf(
+              line.substr(
+                  2, line.len() - 1
+              ),
+              "%d %d %d %d %d %d",
+              run[0],
+              run[1],
+              run[2],
+              run[3],
+              run[4],
+              run[5]
+          );
           if (count != 6) file_error({"bad run record: ", line});
           else if (word == "s") spare_runs.push_back(run);
           else main_runs.push_back(run);
         end
         "end": begin
-          count = $sscanf(line, "end %d %d %h %h", exp_spare_count, exp_main_count,
-                          exp_spare_hash, exp_main_hash);
+          count = $sscanf(
+              line,
+              "end %d %d %h %h",
+              exp_spare_count,
+              exp_main_count,
+              exp_spare_hash,
+              exp_main_hash
+          );
           if (count != 4) file_error({"bad end record: ", line});
           if (!in_map) file_error("end record without a map");
           found = in_map;
@@ -170,49 +188,89 @@ module tb_bira_lane #(
     else if (an_bira_done) done_pulses <= done_pulses + 1;
   end
 
-  // Drive one cell or an idle cycle
+  // Pass state for the overflow check
+  bit in_spare_pass;
+  bit overflow_reported;
+  int drives;
+  int offend_drive;
+
+  // Drive one cell or an idle cycle, checking the overflow level first
   task automatic drive_cell(input bit valid, input int row, input int io);
     @(negedge clk);
+    check_overflow();
     an_cell_valid = valid;
     an_cell_row   = valid ? 9'(row) : 9'(rnd());
     an_cell_io    = valid ? 7'(io) : 7'(rnd());
+    drives++;
   endtask
 
-  // Feed a pass from its runs, checking the overflow level before each cycle
+  // The level reflects every cycle before this one, one report a map
+  task automatic check_overflow();
+    string pass_name;
+    if (overflow_reported) return;
+    if (in_spare_pass) pass_name = "spare";
+    else pass_name = "main";
+    if (in_spare_pass || offend_drive < 0 || drives <= offend_drive) begin
+      if (an_overflow !== 1'b0) begin
+        error($sformatf(
+              "an_overflow high in %s pass cycle %0d, expected low until cell %0d",
+              pass_name,
+              drives,
+              exp_overflow_at
+              ));
+        overflow_reported = 1;
+      end
+    end else if (drives >= offend_drive + 3 && an_overflow !== 1'b1) begin
+      error($sformatf(
+            "an_overflow low %0d cycles after cell %0d, expected high",
+            drives - offend_drive,
+            exp_overflow_at
+            ));
+      overflow_reported = 1;
+    end
+  endtask
+
   function automatic int run_field(input bit spare_pass, input int index, input int column);
     return spare_pass ? spare_runs[index][column] : main_runs[index][column];
   endfunction
 
-  task automatic feed(input bit spare_pass, input int expected_count,
+  function automatic bit same_block(input bit spare_pass, input int first, input int other);
+    return run_field(spare_pass, first, 0) == run_field(spare_pass, other, 0) &&
+        run_field(spare_pass, first, 1) == run_field(spare_pass, other, 1);
+  endfunction
+
+  // Feed a pass from its runs, then idle cycles
+  task automatic feed(input bit spare_pass, input bit gaps, input int expected_count,
                       input int unsigned expected_hash);
     int          runs;
     int          sent;
     int unsigned hash;
     int          start;
     int          block_end;
-    runs  = spare_pass ? spare_runs.size() : main_runs.size();
-    sent  = 0;
-    hash  = 0;
-    start = 0;
+    int          first_io;
+    int          last_io;
+    runs          = spare_pass ? spare_runs.size() : main_runs.size();
+    sent          = 0;
+    hash          = 0;
+    start         = 0;
+    in_spare_pass = spare_pass;
+    drives        = 0;
+    offend_drive  = -1;
     while (start < runs) begin
       block_end = start;
-      while (block_end < runs && run_field(spare_pass, block_end, 0) == run_field(spare_pass, start, 0)
-             && run_field(spare_pass, block_end, 1) == run_field(spare_pass, start, 1))
-        block_end++;
-      for (
-          int io = run_field(spare_pass, start, 0);
-          io < run_field(spare_pass, start, 0) + run_field(spare_pass, start, 1);
-          io++
-      ) begin
+      while (block_end < runs && same_block(spare_pass, start, block_end)) block_end++;
+      first_io = run_field(spare_pass, start, 0);
+      last_io  = first_io + run_field(spare_pass, start, 1) - 1;
+      for (int io = first_io; io <= last_io; io++) begin
         for (int index = start; index < block_end; index++) begin
           for (int n = 0; n < run_field(spare_pass, index, 3); n++) begin
             int row;
             int on;
-            on  = run_field(spare_pass, index, 5);
-            row = twist(twist(run_field(spare_pass, index, 2), on)
-                        + n * run_field(spare_pass, index, 4), on);
-            if (spare_pass && rnd() % 4 == 0) repeat (1 + rnd() % 3) drive_cell(0, 0, 0);
-            check_overflow(spare_pass, sent);
+            on = run_field(spare_pass, index, 5);
+            row = twist(twist(run_field(spare_pass, index, 2), on) +
+                        n * run_field(spare_pass, index, 4), on);
+            if (gaps && rnd() % 4 == 0) repeat (1 + rnd() % 3) drive_cell(0, 0, 0);
+            if (!spare_pass && sent == exp_overflow_at) offend_drive = drives;
             drive_cell(1, row, io);
             hash = hash * 31 + 32'(row * 128 + io + 1);
             sent++;
@@ -230,51 +288,32 @@ module tb_bira_lane #(
             expected_count,
             expected_hash
             ));
-    for (int idle = 0; idle <= IDLE; idle++) begin
-      check_overflow(spare_pass, sent + idle);
-      drive_cell(0, 0, 0);
-    end
-    check_overflow(spare_pass, sent + IDLE + 1);
-  endtask
-
-  // The overflow level before the cycle that drives cell number sent
-  task automatic check_overflow(input bit spare_pass, input int sent);
-    if (spare_pass || exp_overflow_at < 0 || sent <= exp_overflow_at) begin
-      if (an_overflow !== 1'b0)
-        error($sformatf(
-              "an_overflow high before %s cell %0d, expected low%s",
-              spare_pass ? "spare" : "main",
-              sent,
-              exp_overflow_at < 0 ? "" : $sformatf(" until cell %0d", exp_overflow_at)
-              ));
-    end else if (sent >= exp_overflow_at + 3 && an_overflow !== 1'b1) begin
-      error($sformatf("an_overflow low %0d cycles after cell %0d, expected high",
-                      sent - exp_overflow_at, exp_overflow_at));
-    end
+    repeat (IDLE + 1) drive_cell(0, 0, 0);
   endtask
 
   // Run every map of the shape's case file
   initial begin
-    bit               found;
-    string            dir;
-    string            out_dir;
-    string            path;
-    int               fd;
-    int               out;
-    int               seed_offset;
-    int               done_wait;
-    bit               started;
-    logic             ok_seen;
-    logic [SEG_W-1:0] seg_seen;
-    logic [      3:0] new_seen;
-    logic [      3:0] bad_seen;
-    logic [      3:0] super_seen;
-    int               pulses_at_clear;
+    bit                found;
+    string             dir;
+    string             out_dir;
+    string             path;
+    int                fd;
+    int                out;
+    int                seed_offset;
+    int                done_wait;
+    bit                started;
+    logic              ok_seen;
+    logic  [SEG_W-1:0] seg_seen;
+    logic  [      3:0] new_seen;
+    logic  [      3:0] bad_seen;
+    logic  [      3:0] super_seen;
+    int                pulses_at_clear;
+    int                misses;
 
     finished      = 0;
+    misses        = 0;
     errors        = 0;
     maps_run      = 0;
-    done_pulses   = 0;
     an_clear      = 0;
     an_seg        = '0;
     an_spare_pass = 0;
@@ -286,17 +325,21 @@ module tb_bira_lane #(
     if (!$value$plusargs("cases=%s", dir)) dir = "dv/tests/cases";
     if (!$value$plusargs("out=%s", out_dir)) out_dir = "build/unit_bira";
     path = {dir, "/bira_", NAME, ".txt"};
-    fd   = $fopen(path, "r");
+
+    // Replace the results of an earlier run before anything can fail
+    out  = $fopen({out_dir, "/results_", NAME, ".txt"}, "w");
+    if (out == 0) begin
+      file_error({"cannot write results into ", out_dir});
+      $display("TEST FAILED");
+      $finish;
+    end
+    $fdisplay(out, "# analysis results of %s from %s", NAME, path);
+    fd = $fopen(path, "r");
     if (fd == 0) begin
       file_error({"cannot open ", path});
+      $fclose(out);
       finished = 1;
     end else begin
-      out = $fopen({out_dir, "/results_", NAME, ".txt"}, "w");
-      if (out == 0) begin
-        file_error({"cannot write results into ", out_dir});
-        $finish;
-      end
-      $fdisplay(out, "# analysis results of %s from %s", NAME, path);
       wait (rst_n === 1'b1);
       repeat (3) @(negedge clk);
       $display("[%s] running the maps of %s", NAME, path);
@@ -304,14 +347,18 @@ module tb_bira_lane #(
       forever begin
         read_map(fd, found);
         if (!found) break;
-        map_errors = 0;
-        started    = 0;
-        ok_seen    = 0;
-        seg_seen   = '0;
-        new_seen   = '0;
-        bad_seen   = '0;
-        super_seen = '0;
-        done_wait  = 0;
+        map_errors        = 0;
+        started           = 0;
+        in_spare_pass     = 0;
+        drives            = 0;
+        offend_drive      = -1;
+        overflow_reported = 0;
+        ok_seen           = 0;
+        seg_seen          = '0;
+        new_seen          = '0;
+        bad_seen          = '0;
+        super_seen        = '0;
+        done_wait         = 0;
 
         // New memory, with garbage above a T128 segment
         @(negedge clk);
@@ -336,7 +383,7 @@ module tb_bira_lane #(
           repeat (2 + rnd() % 12) @(negedge clk);
           an_spare_pass = 1;
           repeat (rnd() % 3) @(negedge clk);
-          feed(1, exp_spare_count, exp_spare_hash);
+          feed(1, 1, exp_spare_count, exp_spare_hash);
           if (an_empty !== 1'b1) error("an_empty low after the spare pass");
           @(negedge clk);
           an_spare_pass = 0;
@@ -345,8 +392,8 @@ module tb_bira_lane #(
         end
         repeat (rnd() % 4) drive_cell(0, 0, 0);
 
-        // Main pass, back to back
-        feed(0, exp_main_count, exp_main_hash);
+        // Main pass, back to back on three maps in four
+        feed(0, rnd() % 4 == 0, exp_main_count, exp_main_hash);
         if (exp_overflow_at < 0 && an_empty !== 1'(exp_empty))
           error($sformatf("an_empty %0d after the main pass, expected %0d", an_empty, exp_empty));
 
@@ -373,6 +420,8 @@ module tb_bira_lane #(
             new_seen   = an_new_mask;
             bad_seen   = an_bad_mask;
             super_seen = an_super_mask;
+            if ((bad_seen & SPARE_MASK) !== 4'(exp_bad))
+              error($sformatf("an_bad_mask %h, records give %h", bad_seen, exp_bad));
             @(negedge clk);
             if (an_bira_done !== 1'b0) error("an_bira_done longer than one cycle");
             if (an_bira_busy !== 1'b0) error("an_bira_busy high after an_bira_done");
@@ -386,21 +435,30 @@ module tb_bira_lane #(
                         || an_super_mask !== super_seen))
           error("analysis result changed before the next an_clear");
         if (done_pulses != pulses_at_clear + (started ? 1 : 0))
-          error($sformatf("%0d cycles of an_bira_done for %0d starts", done_pulses - pulses_at_clear,
-                          started));
+          error($sformatf(
+                "%0d cycles of an_bira_done for %0d starts", done_pulses - pulses_at_clear, started
+                ));
 
         $fdisplay(out, "res %0d %0d %0d %h %h %h %h %0d %0d", map_id, started, ok_seen, seg_seen,
                   new_seen, bad_seen & SPARE_MASK, super_seen, done_wait, map_errors);
         if (((bad_seen | new_seen | super_seen) & ~SPARE_MASK) != 4'b0)
-          error($sformatf("mask bit of a spare %s lacks is set", NAME));
+          error("a mask bit is set for a spare that the shape lacks");
+        if (exp_repairable != 0 && ok_seen !== 1'b1) misses++;
         maps_run++;
-        if (maps_run % 500 == 0) $display("[%s] %0d maps, %0d errors", NAME, maps_run, errors);
+        if (maps_run % 500 == 0)
+          $display(
+              "[%s] %0d maps, %0d errors, %0d repairable maps not repaired",
+              NAME,
+              maps_run,
+              errors,
+              misses
+          );
       end
       $fdisplay(out, "done %0d %0d", maps_run, errors);
       $fclose(out);
       $fclose(fd);
-      $display("[%s] %0d maps run, %0d bench errors, results in %s/results_%s.txt", NAME,
-               maps_run, errors, out_dir, NAME);
+      $display("[%s] %0d maps run, %0d bench errors, results in %s/results_%s.txt", NAME, maps_run,
+               errors, out_dir, NAME);
       finished = 1;
     end
   end
@@ -433,7 +491,6 @@ module tb_bira;
 
   tb_bira_lane #(
       .SHAPE(0),
-      .LANE (0),
       .SEED (72)
   ) u_s72 (
       .clk     (clk),
@@ -445,7 +502,6 @@ module tb_bira;
 
   tb_bira_lane #(
       .SHAPE(1),
-      .LANE (1),
       .SEED (128)
   ) u_t128 (
       .clk     (clk),
