@@ -521,7 +521,7 @@ module wm_repair_seq (
 
   // Decode the compare mask, all ones outside group and I/O sub-runs
   // The mask changes only while the engine is idle between sub-runs, so its path to the collar
-  // compare can take a multicycle exception like the readout sweep's.
+  // compares can carry a multicycle exception.
   localparam integer GROUP_MAX = MAX_DW / IO_GROUP_W;
 
   wire                     seq_open = ~seq_in_sub | seq_verify_phase;
