@@ -28,6 +28,9 @@ rtl/bist/wm_ctrl.v
 // repair
 rtl/repair/wm_repair_seg.v
 rtl/repair/wm_repair_chain.v
+rtl/repair/wm_fuse_port.v
+rtl/repair/wm_fuse_seg.v
+rtl/repair/wm_fuse_ctrl.v
 // collar
 rtl/collar/wm_spine.v
 rtl/collar/wm_secded_enc.v
