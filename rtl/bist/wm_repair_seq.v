@@ -480,21 +480,27 @@ module wm_repair_seq (
   end
 
   // Prove the new spares on commit
+  function [SEG_MAX_W-1:0] flag_bit;
+    input integer spare_index;
+    input integer flag;
+    integer lsb;
+    begin
+      if (spare_index < MAX_SPARE_ROWS) lsb = wm_seg_row_lsb(SHAPE, spare_index);
+      else lsb = wm_seg_col_lsb(SHAPE, spare_index - MAX_SPARE_ROWS);
+      flag_bit = {{(SEG_MAX_W - 1) {1'b0}}, 1'b1} << (lsb + flag);
+    end
+  endfunction
+
   reg     [SEG_MAX_W-1:0] seq_commit_seg;
   integer                 spare;
 
   always @(*) begin
     seq_commit_seg = an_new_seg;
-    for (spare = 0; spare < SPARE_ROWS; spare = spare + 1) begin
-      if (an_new_mask[spare]) begin
-        seq_commit_seg[wm_seg_row_lsb(SHAPE, spare)+SPF_PENDING] = 1'b1;
-        seq_commit_seg[wm_seg_row_lsb(SHAPE, spare)+SPF_TEST]    = 1'b0;
-      end
-    end
-    for (spare = 0; spare < SPARE_COLS; spare = spare + 1) begin
-      if (an_new_mask[MAX_SPARE_ROWS+spare]) begin
-        seq_commit_seg[wm_seg_col_lsb(SHAPE, spare)+SPF_PENDING] = 1'b1;
-        seq_commit_seg[wm_seg_col_lsb(SHAPE, spare)+SPF_TEST]    = 1'b0;
+    for (spare = 0; spare < MAX_SPARES; spare = spare + 1) begin
+      if ((spare < MAX_SPARE_ROWS) ? (spare < SPARE_ROWS) : (spare - MAX_SPARE_ROWS < SPARE_COLS)) begin
+        seq_commit_seg = (seq_commit_seg |
+                          ({SEG_MAX_W{an_new_mask[spare]}} & flag_bit(spare, SPF_PENDING)))
+            & ~({SEG_MAX_W{an_new_mask[spare]}} & flag_bit(spare, SPF_TEST));
       end
     end
   end
