@@ -16,6 +16,11 @@
 #define WM_BUDGET_OFFSET        0x01Cu
 #define WM_RUN_SEL0_OFFSET      0x020u
 #define WM_RUN_SEL1_OFFSET      0x024u
+#define WM_FUSE_CTRL_OFFSET     0x028u
+#define WM_FUSE_STATUS_OFFSET   0x02Cu
+#define WM_REPAIR_SEL_OFFSET    0x030u
+#define WM_REPAIR_DATA0_OFFSET  0x034u
+#define WM_REPAIR_DATA1_OFFSET  0x038u
 #define WM_WEIGHT_OFFSET(n)     (0x040u + 4u * (uint32_t)(n))
 #define WM_RESULT_OFFSET(n)     (0x060u + 4u * (uint32_t)(n))
 #define WM_PROG_OFFSET(n)       (0x080u + 4u * (uint32_t)(n))
@@ -48,6 +53,9 @@
 #define WM_IRQ_ENABLE_RESET     0x00000000u
 #define WM_BUDGET_RESET         0x000003FFu
 #define WM_RUN_SEL_RESET        0x00000000u
+#define WM_FUSE_STATUS_RESET    0x00000000u
+#define WM_REPAIR_SEL_RESET     0x00000000u
+#define WM_REPAIR_DATA_RESET    0x00000000u
 #define WM_WEIGHT_RESET         0x11111111u
 #define WM_RESULT_RESET         0x00000000u
 #define WM_PROG_RESET           0x00000000u
@@ -107,6 +115,28 @@
 #define WM_IRQ_FUSE_ERR         0x00000100u
 #define WM_IRQ_ABORT            0x00000200u
 #define WM_IRQ_MASK             0x000003FFu
+
+/* FUSE_CTRL and FUSE_STATUS fields */
+#define WM_FUSE_CTRL_PROGRAM    0x00000001u
+#define WM_FSTAT_USED_SHIFT     0u
+#define WM_FSTAT_USED_MASK      0x00000FFFu
+#define WM_FSTAT_NO_ROOM        0x00010000u
+#define WM_FSTAT_VERIFY_ERR     0x00020000u
+#define WM_FSTAT_BAD_INDEX      0x00040000u
+#define WM_FSTAT_SKIPPED        0x00080000u
+
+/* REPAIR_SEL fields */
+#define WM_RSEL_MEMORY_SHIFT    0u
+#define WM_RSEL_MEMORY_MASK     0x0000003Fu
+#define WM_RSEL_GO              0x00000100u
+
+/* REPAIR_DATA spare fields, spare k in bits [16k+15:16k] of REPAIR_DATA0 (rows) or
+ * REPAIR_DATA1 (columns) */
+#define WM_RDATA_FIELD_SHIFT(k) (16u * (uint32_t)(k))
+#define WM_RDATA_ADDR_MASK      0x000001FFu
+#define WM_RDATA_VALID          0x00001000u
+#define WM_RDATA_PENDING        0x00002000u
+#define WM_RDATA_TEST           0x00004000u
 
 /* BUDGET field */
 #define WM_BUDGET_MASK          0x000003FFu

@@ -2,3 +2,4 @@ dv/sva/wm_access_sva.sv
 dv/sva/wm_collar_sva.sv
 dv/sva/wm_core_sva.sv
 dv/sva/wm_bist_sva.sv
+dv/sva/wm_repair_chain_sva.sv

@@ -15,6 +15,7 @@ module wm_collar_single_sva #(
     input logic           hold_safe,
     input logic           hold_clamp,
     input logic           hold_intest,
+    input logic           seg_iso,
     input logic           clamp_en,
     input logic           col_fail,
     input logic           f_me,
@@ -36,8 +37,8 @@ module wm_collar_single_sva #(
 
   // Isolation
   a_isolated_when_held_or_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) test_active == (col_en || held))
-  else $error("test_active does not follow the batch enable and the wrapper holds");
+  assert property (@(posedge clk) disable iff (!rst_n) test_active == (col_en || held || seg_iso))
+  else $error("test_active does not follow the batch enable, the wrapper holds and the fuse access");
 
   a_safe_functional_outputs :
   assert property (@(posedge clk) disable iff (!rst_n) test_active |-> f_rdata == '0 && !f_flags)
@@ -102,6 +103,7 @@ module wm_collar_t128_sva #(
     input logic          hold_safe,
     input logic          hold_clamp,
     input logic          hold_intest,
+    input logic          seg_iso,
     input logic [   1:0] clamp_en,
     input logic          col_fail,
     input logic          f_re,
@@ -125,8 +127,8 @@ module wm_collar_t128_sva #(
 
   // Isolation
   a_isolated_when_held_or_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) test_active == (col_en || held))
-  else $error("test_active does not follow the batch enable and the wrapper holds");
+  assert property (@(posedge clk) disable iff (!rst_n) test_active == (col_en || held || seg_iso))
+  else $error("test_active does not follow the batch enable, the wrapper holds and the fuse access");
 
   a_safe_functional_outputs :
   assert property (@(posedge clk) disable iff (!rst_n) test_active |-> f_rdata == '0)
@@ -278,6 +280,7 @@ bind wm_collar_s72 wm_collar_single_sva #(
     .hold_safe  (hold_safe),
     .hold_clamp (hold_clamp),
     .hold_intest(hold_intest),
+    .seg_iso    (seg_iso),
     .clamp_en   (clamp_en[0]),
     .col_fail   (col_fail),
     .f_me       (f_me),
@@ -313,6 +316,7 @@ bind wm_collar_s32 wm_collar_single_sva #(
     .hold_safe  (hold_safe),
     .hold_clamp (hold_clamp),
     .hold_intest(hold_intest),
+    .seg_iso    (1'b0),
     .clamp_en   (clamp_en[0]),
     .col_fail   (col_fail),
     .f_me       (f_me),
@@ -341,6 +345,7 @@ bind wm_collar_t128 wm_collar_t128_sva #(
     .hold_safe  (hold_safe),
     .hold_clamp (hold_clamp),
     .hold_intest(hold_intest),
+    .seg_iso    (seg_iso),
     .clamp_en   (clamp_en),
     .col_fail   (col_fail),
     .f_re       (f_re),

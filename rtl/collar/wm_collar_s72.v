@@ -10,6 +10,7 @@ module wm_collar_s72 (
     input         hold_clamp,
     input         hold_intest,
     input  [ 0:0] clamp_en,
+    input         seg_iso,
     output        col_fail,
     output        test_active,
 
@@ -29,10 +30,6 @@ module wm_collar_s72 (
     output [10:0] m_addr,
     output [71:0] m_din,
     input  [71:0] m_dout,
-    output [ 1:0] m_rr_valid,
-    output [17:0] m_rr_addr,
-    output [ 1:0] m_cr_valid,
-    output [13:0] m_cr_io,
 
     // INTEST stimulus and response
     input         intest_sel,
@@ -63,7 +60,7 @@ module wm_collar_s72 (
   // Combine wrapper holds
   assign col_held     = hold_safe || hold_clamp || hold_intest;
   assign col_clamp_me = hold_clamp && !hold_safe && !hold_intest && clamp_en[0];
-  assign test_active  = col_en || col_held;
+  assign test_active  = col_en || col_held || seg_iso;
 
   // Test path
   wm_collar_test #(
@@ -121,11 +118,5 @@ module wm_collar_s72 (
   // Return the INTEST response
   assign intest_resp = !intest_sel ? {S72_DW{1'b0}} :
       intest_select ? {{FLAG_PAD_W{1'b0}}, dec_ded, dec_sec, dec_data} : enc_code;
-
-  // Keep repair ports at zero until the repair chain drives them
-  assign m_rr_valid = {S72_SPARE_ROWS{1'b0}};
-  assign m_rr_addr = {(S72_SPARE_ROWS * S72_ROW_W) {1'b0}};
-  assign m_cr_valid = {S72_SPARE_COLS{1'b0}};
-  assign m_cr_io = {(S72_SPARE_COLS * IO_IDX_W) {1'b0}};
 
 endmodule

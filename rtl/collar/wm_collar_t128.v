@@ -10,6 +10,7 @@ module wm_collar_t128 (
     input          hold_clamp,
     input          hold_intest,
     input  [  1:0] clamp_en,
+    input          seg_iso,
     output         col_fail,
     output         test_active,
 
@@ -29,11 +30,7 @@ module wm_collar_t128 (
     output         m_we,
     output         m_wcken,
     output [  8:0] m_waddr,
-    output [127:0] m_din,
-    output [  0:0] m_rr_valid,
-    output [  7:0] m_rr_addr,
-    output [  1:0] m_cr_valid,
-    output [ 13:0] m_cr_io
+    output [127:0] m_din
 );
 
   `include "wm_shapes.vh"
@@ -56,7 +53,7 @@ module wm_collar_t128 (
   assign col_clamp    = hold_clamp && !hold_safe && !hold_intest;
   assign col_clamp_re = col_clamp && clamp_en[CELL_READ];
   assign col_clamp_we = col_clamp && clamp_en[CELL_WRITE];
-  assign test_active  = col_en || col_held;
+  assign test_active  = col_en || col_held || seg_iso;
 
   // Test path
   wm_collar_test #(
@@ -81,23 +78,17 @@ module wm_collar_t128 (
   );
 
   // Drive the read port
-  assign m_re       = test_active ? (test_rd || col_clamp_re) : f_re;
-  assign m_rcken    = m_re;
-  assign m_raddr    = test_active ? test_addr : f_raddr;
+  assign m_re    = test_active ? (test_rd || col_clamp_re) : f_re;
+  assign m_rcken = m_re;
+  assign m_raddr = test_active ? test_addr : f_raddr;
 
   // Drive the write port
-  assign m_we       = test_active ? (test_wr || col_clamp_we) : f_we;
-  assign m_wcken    = m_we;
-  assign m_waddr    = test_active ? test_addr : f_waddr;
-  assign m_din      = test_active ? test_data : f_wdata;
+  assign m_we    = test_active ? (test_wr || col_clamp_we) : f_we;
+  assign m_wcken = m_we;
+  assign m_waddr = test_active ? test_addr : f_waddr;
+  assign m_din   = test_active ? test_data : f_wdata;
 
   // Hold functional read data at zero while isolated
-  assign f_rdata    = test_active ? {T128_DW{1'b0}} : m_dout;
-
-  // Keep repair ports at zero until the repair chain drives them
-  assign m_rr_valid = {T128_SPARE_ROWS{1'b0}};
-  assign m_rr_addr  = {(T128_SPARE_ROWS * T128_ROW_W) {1'b0}};
-  assign m_cr_valid = {T128_SPARE_COLS{1'b0}};
-  assign m_cr_io    = {(T128_SPARE_COLS * IO_IDX_W) {1'b0}};
+  assign f_rdata = test_active ? {T128_DW{1'b0}} : m_dout;
 
 endmodule

@@ -28,6 +28,13 @@ module wm_mbist_core (
     apb_rs_err,
     irq,
     test_active,
+    efuse_rd,
+    efuse_addr,
+    efuse_rdata,
+    efuse_ready,
+    efuse_pgm,
+    efuse_bit,
+    efuse_busy,
     f72_me,
     f72_we,
     f72_addr,
@@ -86,6 +93,7 @@ module wm_mbist_core (
   `include "wm_opcodes.vh"
   `include "wm_regmap.vh"
   `include "wm_cluster.vh"
+  `include "wm_repair.vh"
 
   localparam integer NC = NUM_CLUSTERS;
   localparam integer NM = wm_cl_total(CL_MEMS, NUM_CLUSTERS);
@@ -121,6 +129,15 @@ module wm_mbist_core (
   output apb_rs_err;
   output irq;
   output [NM-1:0] test_active;
+
+  // eFuse macro
+  output efuse_rd;
+  output [FUSE_WADDR_W-1:0] efuse_addr;
+  input [FUSE_WORD_W-1:0] efuse_rdata;
+  input efuse_ready;
+  output efuse_pgm;
+  output [FUSE_BIT_W-1:0] efuse_bit;
+  input efuse_busy;
 
   // S72 group
   input [N72-1:0] f72_me;
@@ -176,7 +193,6 @@ module wm_mbist_core (
 
   // Synchronize core reset
   wire srst_n;
-  reg  repair_ready_q;
 
   wm_rst_sync u_rst_sync (
       .clk   (clk),
@@ -184,17 +200,34 @@ module wm_mbist_core (
       .srst_n(srst_n)
   );
 
-  // Release functional reset one cycle after the core, no fuse load yet
-  always @(posedge clk or negedge srst_n) begin
-    if (!srst_n) begin
-      repair_ready_q <= 1'b0;
-    end else begin
-      repair_ready_q <= 1'b1;
-    end
-  end
-
   assign core_rst_n = srst_n;
-  assign func_rst_n = repair_ready_q;
+
+  // Fuse controller and repair chain buses
+  wire                    fuse_program;
+  wire                    rsel_go;
+  wire [   MEM_IDX_W-1:0] rsel_mem;
+  wire                    rsel_busy;
+  wire [            63:0] repair_data;
+  wire                    fuse_busy;
+  wire                    repair_ready;
+  wire                    fuse_load;
+  wire                    fuse_done_evt;
+  wire                    fuse_err_evt;
+  wire [ FUSE_USED_W-1:0] fstat_used;
+  wire                    fstat_no_room;
+  wire                    fstat_verify_err;
+  wire                    fstat_bad_index;
+  wire                    fstat_skipped;
+  wire [          NM-1:0] fuse_iso;
+  wire [          NC-1:0] fc_ch_req;
+  wire                    fc_ch_write;
+  wire [   CMD_IDX_W-1:0] fc_ch_mem;
+  wire [   SEG_MAX_W-1:0] fc_ch_wdata;
+  wire [          NC-1:0] fc_ch_ack;
+  wire [NC*SEG_MAX_W-1:0] fc_ch_rdata;
+
+  // Hold the memories' users until power-on repair is complete
+  assign func_rst_n = repair_ready;
 
   // TAP and serial port network
   wire          tap_own_wir;
@@ -469,6 +502,14 @@ module wm_mbist_core (
             .q    (cl_hold[c])
         );
 
+        // Chain access of the controller
+        wire                    ctrl_ch_req;
+        wire                    ctrl_ch_write;
+        wire [   CMD_IDX_W-1:0] ctrl_ch_mem;
+        wire [   SEG_MAX_W-1:0] ctrl_ch_wdata;
+        wire                    ctrl_ch_ack;
+        wire [   SEG_MAX_W-1:0] ctrl_ch_rdata;
+
         // Controller
         wire [             1:0] sp_op;
         wire [            10:0] sp_addr;
@@ -594,6 +635,7 @@ module wm_mbist_core (
                 .hold_clamp   (hold_modes[1]),
                 .hold_intest  (hold_modes[2]),
                 .clamp_en     (clamp_upd[m*PPM+:PPM]),
+                .seg_iso      (fuse_iso[FIRST+m]),
                 .col_fail     (col_fail[m]),
                 .test_active  (test_active[FIRST+m]),
                 .f_me         (f72_me[G]),
@@ -609,10 +651,6 @@ module wm_mbist_core (
                 .m_addr       (m72_addr[G*S72_AW+:S72_AW]),
                 .m_din        (m72_din[G*S72_DW+:S72_DW]),
                 .m_dout       (m72_dout[G*S72_DW+:S72_DW]),
-                .m_rr_valid   (m72_rr_valid[G*S72_SPARE_ROWS+:S72_SPARE_ROWS]),
-                .m_rr_addr    (m72_rr_addr[G*S72_SPARE_ROWS*S72_ROW_W+:S72_SPARE_ROWS*S72_ROW_W]),
-                .m_cr_valid   (m72_cr_valid[G*S72_SPARE_COLS+:S72_SPARE_COLS]),
-                .m_cr_io      (m72_cr_io[G*S72_SPARE_COLS*IO_IDX_W+:S72_SPARE_COLS*IO_IDX_W]),
                 .intest_sel   (wr_intest & (wr_intest_collar == m)),
                 .intest_data  (wr_intest_data),
                 .intest_select(wr_intest_select),
@@ -636,35 +674,32 @@ module wm_mbist_core (
           for (m = 0; m < NMEM; m = m + 1) begin : g_mem
             localparam integer G = SFIRST + m;
             wm_collar_t128 u_collar (
-                .clk(clk),
-                .rst_n(srst_n),
-                .sp_word(tap_word[m*(4+AW)+:(4+AW)]),
-                .col_index(m[3:0]),
-                .iosel(iosel[DW-1:0]),
-                .hold_safe(hold_modes[0]),
-                .hold_clamp(hold_modes[1]),
+                .clk        (clk),
+                .rst_n      (srst_n),
+                .sp_word    (tap_word[m*(4+AW)+:(4+AW)]),
+                .col_index  (m[3:0]),
+                .iosel      (iosel[DW-1:0]),
+                .hold_safe  (hold_modes[0]),
+                .hold_clamp (hold_modes[1]),
                 .hold_intest(hold_modes[2]),
-                .clamp_en(clamp_upd[m*PPM+:PPM]),
-                .col_fail(col_fail[m]),
+                .clamp_en   (clamp_upd[m*PPM+:PPM]),
+                .seg_iso    (fuse_iso[FIRST+m]),
+                .col_fail   (col_fail[m]),
                 .test_active(test_active[FIRST+m]),
-                .f_re(f128_re[G]),
-                .f_raddr(f128_raddr[G*T128_AW+:T128_AW]),
-                .f_rdata(f128_rdata[G*T128_DW+:T128_DW]),
-                .f_we(f128_we[G]),
-                .f_waddr(f128_waddr[G*T128_AW+:T128_AW]),
-                .f_wdata(f128_wdata[G*T128_DW+:T128_DW]),
-                .m_re(m128_re[G]),
-                .m_rcken(m128_rcken[G]),
-                .m_raddr(m128_raddr[G*T128_AW+:T128_AW]),
-                .m_dout(m128_dout[G*T128_DW+:T128_DW]),
-                .m_we(m128_we[G]),
-                .m_wcken(m128_wcken[G]),
-                .m_waddr(m128_waddr[G*T128_AW+:T128_AW]),
-                .m_din(m128_din[G*T128_DW+:T128_DW]),
-                .m_rr_valid(m128_rr_valid[G*T128_SPARE_ROWS+:T128_SPARE_ROWS]),
-                .m_rr_addr(m128_rr_addr[G*T128_SPARE_ROWS*T128_ROW_W+:T128_SPARE_ROWS*T128_ROW_W]),
-                .m_cr_valid(m128_cr_valid[G*T128_SPARE_COLS+:T128_SPARE_COLS]),
-                .m_cr_io(m128_cr_io[G*T128_SPARE_COLS*IO_IDX_W+:T128_SPARE_COLS*IO_IDX_W])
+                .f_re       (f128_re[G]),
+                .f_raddr    (f128_raddr[G*T128_AW+:T128_AW]),
+                .f_rdata    (f128_rdata[G*T128_DW+:T128_DW]),
+                .f_we       (f128_we[G]),
+                .f_waddr    (f128_waddr[G*T128_AW+:T128_AW]),
+                .f_wdata    (f128_wdata[G*T128_DW+:T128_DW]),
+                .m_re       (m128_re[G]),
+                .m_rcken    (m128_rcken[G]),
+                .m_raddr    (m128_raddr[G*T128_AW+:T128_AW]),
+                .m_dout     (m128_dout[G*T128_DW+:T128_DW]),
+                .m_we       (m128_we[G]),
+                .m_wcken    (m128_wcken[G]),
+                .m_waddr    (m128_waddr[G*T128_AW+:T128_AW]),
+                .m_din      (m128_din[G*T128_DW+:T128_DW])
             );
           end
         end
@@ -698,6 +733,101 @@ module wm_mbist_core (
             );
           end
         end
+
+        // Repair chain
+        if (wm_shape_repairable(SHAPE) != 0) begin : g_chain
+          localparam integer ROWS = wm_shape_spare_rows(SHAPE);
+          localparam integer COLS = wm_shape_spare_cols(SHAPE);
+          localparam integer ROW_W = wm_shape_row_w(SHAPE);
+
+          reg                       own_ctrl_q;
+          wire                      ch_req;
+          wire                      ch_ack;
+          wire [     SEG_MAX_W-1:0] ch_rdata;
+          wire [          NMEM-1:0] ch_iso;
+          wire [NMEM*SEG_MAX_W-1:0] ch_seg;
+
+          // Hand the chain to the controller while it is busy
+          // The owner changes only between accesses, so an access of the fuse controller that
+          // meets a run start completes before the controller takes over.
+          always @(posedge clk or negedge srst_n) begin
+            if (!srst_n) begin
+              own_ctrl_q <= 1'b0;
+            end else if (!(own_ctrl_q ? ctrl_ch_req : fc_ch_req[c])) begin
+              own_ctrl_q <= ctrl_busy[c];
+            end
+          end
+
+          // Include every segment in the power-on load, when func_rst_n holds every user
+          assign ch_iso = own_ctrl_q ? test_active[FIRST+:NMEM] :
+              ({NMEM{fuse_load}} | (test_active[FIRST+:NMEM] & fuse_iso[FIRST+:NMEM]));
+          assign ch_req = own_ctrl_q ? ctrl_ch_req : fc_ch_req[c];
+
+          wm_repair_chain #(
+              .SHAPE(SHAPE),
+              .NMEM (NMEM)
+          ) u_chain (
+              .clk     (clk),
+              .rst_n   (srst_n),
+              .ch_req  (ch_req),
+              .ch_write(own_ctrl_q ? ctrl_ch_write : fc_ch_write),
+              .ch_mem  (own_ctrl_q ? ctrl_ch_mem : fc_ch_mem),
+              .ch_wdata(own_ctrl_q ? ctrl_ch_wdata : fc_ch_wdata),
+              .ch_ack  (ch_ack),
+              .ch_rdata(ch_rdata),
+              .ch_iso  (ch_iso),
+              .ch_seg  (ch_seg)
+          );
+
+          assign ctrl_ch_ack                         = own_ctrl_q && ch_ack;
+          assign ctrl_ch_rdata                       = ch_rdata;
+          assign fc_ch_ack[c]                        = !own_ctrl_q && ch_ack;
+          assign fc_ch_rdata[c*SEG_MAX_W+:SEG_MAX_W] = ch_rdata;
+
+          // Drive the repair ports from the segments
+          for (m = 0; m < NMEM; m = m + 1) begin : g_port
+            localparam integer G = SFIRST + m;
+            wire [SEG_MAX_W-1:0] seg = ch_seg[m*SEG_MAX_W+:SEG_MAX_W];
+            genvar k;
+
+            for (k = 0; k < ROWS; k = k + 1) begin : g_row
+              localparam integer LSB = wm_seg_row_lsb(SHAPE, k);
+              if (SHAPE == SHAPE_S72) begin : g_port72
+                assign m72_rr_valid[G*ROWS+k]               = seg[LSB+SPF_VALID];
+                assign m72_rr_addr[(G*ROWS+k)*ROW_W+:ROW_W] = seg[LSB+SPF_ADDR_LSB+:ROW_W];
+              end else begin : g_port128
+                assign m128_rr_valid[G*ROWS+k]               = seg[LSB+SPF_VALID];
+                assign m128_rr_addr[(G*ROWS+k)*ROW_W+:ROW_W] = seg[LSB+SPF_ADDR_LSB+:ROW_W];
+              end
+            end
+
+            for (k = 0; k < COLS; k = k + 1) begin : g_col
+              localparam integer LSB = wm_seg_col_lsb(SHAPE, k);
+              if (SHAPE == SHAPE_S72) begin : g_port72
+                assign m72_cr_valid[G*COLS+k]                   = seg[LSB+SPF_VALID];
+                assign m72_cr_io[(G*COLS+k)*IO_IDX_W+:IO_IDX_W] = seg[LSB+SPF_ADDR_LSB+:IO_IDX_W];
+              end else begin : g_port128
+                assign m128_cr_valid[G*COLS+k]                   = seg[LSB+SPF_VALID];
+                assign m128_cr_io[(G*COLS+k)*IO_IDX_W+:IO_IDX_W] = seg[LSB+SPF_ADDR_LSB+:IO_IDX_W];
+              end
+            end
+          end
+        end else begin : g_no_chain
+          assign ctrl_ch_ack                         = 1'b0;
+          assign ctrl_ch_rdata                       = {SEG_MAX_W{1'b0}};
+          assign fc_ch_ack[c]                        = 1'b0;
+          assign fc_ch_rdata[c*SEG_MAX_W+:SEG_MAX_W] = {SEG_MAX_W{1'b0}};
+          wire [SEG_MAX_W+CMD_IDX_W+2:0] chain_unused = {
+            fc_ch_req[c], ctrl_ch_req, ctrl_ch_write, ctrl_ch_mem, ctrl_ch_wdata
+          };
+        end
+
+        // Chain requests of the controller, idle until the repair sequencer drives them
+        assign ctrl_ch_req   = 1'b0;
+        assign ctrl_ch_write = 1'b0;
+        assign ctrl_ch_mem   = {CMD_IDX_W{1'b0}};
+        assign ctrl_ch_wdata = {SEG_MAX_W{1'b0}};
+        wire [SEG_MAX_W:0] ctrl_ch_unused = {ctrl_ch_ack, ctrl_ch_rdata};
       end else begin : g_absent
         assign fetch_req[c]                             = 1'b0;
         assign fetch_addr[c*FETCH_ADDR_W+:FETCH_ADDR_W] = {FETCH_ADDR_W{1'b0}};
@@ -754,9 +884,18 @@ module wm_mbist_core (
       .sched_done_evt      (sched_done_evt),
       .sched_fail_evt      (sched_fail_evt),
       .sched_abort_evt     (sched_abort_evt),
-      .repair_ready        (repair_ready_q),
-      .fuse_busy           (1'b0),
+      .repair_ready        (repair_ready),
+      .fuse_busy           (fuse_busy),
       .cl_hold             (cl_hold),
+      .fuse_program        (fuse_program),
+      .rsel_go             (rsel_go),
+      .rsel_mem            (rsel_mem),
+      .rsel_busy           (rsel_busy),
+      .repair_data         (repair_data),
+      .fstat_used          (fstat_used),
+      .fstat_flags         ({fstat_skipped, fstat_bad_index, fstat_verify_err, fstat_no_room}),
+      .fuse_done_evt       (fuse_done_evt),
+      .fuse_err_evt        (fuse_err_evt),
       .ps_we               (ps_we),
       .ps_waddr            (ps_waddr),
       .ps_wdata            (ps_wdata),
@@ -786,6 +925,45 @@ module wm_mbist_core (
       .ctrl_element        (ctrl_element),
       .ctrl_wrapper_abort  (ctrl_wrapper_abort),
       .irq                 (irq)
+  );
+
+  // Fuse controller
+  wm_fuse_ctrl #(
+      .NUM_CLUSTERS(NUM_CLUSTERS),
+      .CL_SHAPE    (CL_SHAPE),
+      .CL_MEMS     (CL_MEMS)
+  ) u_fuse_ctrl (
+      .clk             (clk),
+      .rst_n           (srst_n),
+      .efuse_rd        (efuse_rd),
+      .efuse_addr      (efuse_addr),
+      .efuse_rdata     (efuse_rdata),
+      .efuse_ready     (efuse_ready),
+      .efuse_pgm       (efuse_pgm),
+      .efuse_bit       (efuse_bit),
+      .efuse_busy      (efuse_busy),
+      .fuse_program    (fuse_program),
+      .rsel_go         (rsel_go),
+      .rsel_mem        (rsel_mem),
+      .rsel_busy       (rsel_busy),
+      .repair_data     (repair_data),
+      .fuse_busy       (fuse_busy),
+      .repair_ready    (repair_ready),
+      .fuse_load       (fuse_load),
+      .fuse_done_evt   (fuse_done_evt),
+      .fuse_err_evt    (fuse_err_evt),
+      .fstat_used      (fstat_used),
+      .fstat_no_room   (fstat_no_room),
+      .fstat_verify_err(fstat_verify_err),
+      .fstat_bad_index (fstat_bad_index),
+      .fstat_skipped   (fstat_skipped),
+      .fuse_iso        (fuse_iso),
+      .fc_ch_req       (fc_ch_req),
+      .fc_ch_write     (fc_ch_write),
+      .fc_ch_mem       (fc_ch_mem),
+      .fc_ch_wdata     (fc_ch_wdata),
+      .fc_ch_ack       (fc_ch_ack),
+      .fc_ch_rdata     (fc_ch_rdata)
   );
 
   // Scheduler

@@ -262,6 +262,13 @@ module wm_mbist_full (
       .apb_rs_err    (apb_rs_err),
       .irq           (irq),
       .test_active   (test_active),
+      .efuse_rd      (efuse_rd),
+      .efuse_addr    (efuse_addr),
+      .efuse_rdata   (efuse_rdata),
+      .efuse_ready   (efuse_ready),
+      .efuse_pgm     (efuse_pgm),
+      .efuse_bit     (efuse_bit),
+      .efuse_busy    (efuse_busy),
       .f72_me        (f72_me),
       .f72_we        (f72_we),
       .f72_addr      (f72_addr),
@@ -309,13 +316,5 @@ module wm_mbist_full (
       .m32_din       (m32_din),
       .m32_dout      (m32_dout)
   );
-
-  // Hold the fuse port idle, no fuse controller in this build
-  assign efuse_rd   = 1'b0;
-  assign efuse_addr = 6'd0;
-  assign efuse_pgm  = 1'b0;
-  assign efuse_bit  = 11'd0;
-
-  wire [33:0] efuse_unused = {efuse_rdata, efuse_ready, efuse_busy};
 
 endmodule

@@ -34,6 +34,17 @@ module wm_regmap #(
     input             fuse_busy,
     input  [  NC-1:0] cl_hold,
 
+    // fuse controller
+    output        fuse_program,
+    output        rsel_go,
+    output [ 5:0] rsel_mem,
+    input         rsel_busy,
+    input  [63:0] repair_data,
+    input  [11:0] fstat_used,
+    input  [ 3:0] fstat_flags,
+    input         fuse_done_evt,
+    input         fuse_err_evt,
+
     // program store
     output        ps_we,
     output [ 4:0] ps_waddr,
@@ -73,6 +84,7 @@ module wm_regmap #(
   `include "wm_opcodes.vh"
   `include "wm_regmap.vh"
   `include "wm_cluster.vh"
+  `include "wm_repair.vh"
 
   localparam integer NUM_REQ = 5;
   localparam integer WEIGHT_WORDS = (NM * WEIGHT_W + 31) / 32;
@@ -127,20 +139,27 @@ module wm_regmap #(
   wire sel_result_s = acc_in_glob_s & (acc_glob_s[5:3] == REG_RESULT0[5:3]);
   wire sel_prog_s = acc_in_glob_s & acc_glob_s[5] & ~(acc_glob_s[4] & acc_glob_s[3]);
   wire sel_ctrl_s = acc_in_ctrl_s & (acc_creg_s <= CREG_CTRL_STATUS);
+  wire sel_fuse_ctrl_s = acc_in_glob_s & (acc_glob_s == REG_FUSE_CTRL[5:0]);
+  wire sel_fuse_status_s = acc_in_glob_s & (acc_glob_s == REG_FUSE_STATUS[5:0]);
+  wire sel_repair_sel_s = acc_in_glob_s & (acc_glob_s == REG_REPAIR_SEL[5:0]);
+  wire sel_repair_data_s = acc_in_glob_s &
+      ((acc_glob_s == REG_REPAIR_DATA0[5:0]) | (acc_glob_s == REG_REPAIR_DATA1[5:0]));
 
   wire acc_mapped_s = sel_id_s | sel_build_s | sel_run_ctrl_s | sel_status_s | sel_run_err_s |
       sel_irq_status_s | sel_irq_enable_s | sel_budget_s | sel_run_sel_s | sel_weight_s |
-      sel_result_s | sel_prog_s | sel_ctrl_s;
+      sel_result_s | sel_prog_s | sel_ctrl_s | sel_fuse_ctrl_s | sel_fuse_status_s |
+      sel_repair_sel_s | sel_repair_data_s;
 
   // Classify access type and protection
   wire creg_ro_s = (acc_creg_s == CREG_DIAG_HEAD) | (acc_creg_s == CREG_DIAG_MAP) |
       (acc_creg_s == CREG_DIAG_STATUS) | (acc_creg_s == CREG_READOUT_DATA) |
       (acc_creg_s == CREG_CTRL_STATUS);
   wire acc_ro_s = sel_id_s | sel_build_s | sel_status_s | sel_run_err_s | sel_result_s |
-      (sel_ctrl_s & creg_ro_s);
+      (sel_ctrl_s & creg_ro_s) | sel_fuse_status_s | sel_repair_data_s;
   wire prot_p_s = sel_budget_s | sel_run_sel_s | sel_weight_s;
   wire prot_b_s = sel_ctrl_s & (acc_creg_s <= CREG_STOP_AT);
   wire prot_r_s = sel_ctrl_s & (acc_creg_s == CREG_READOUT_CTRL);
+  wire prot_f_s = sel_fuse_ctrl_s | sel_repair_sel_s;
 
   wire [3:0] busy_all_s;
   wire [3:0] stopped_all_s;
@@ -154,6 +173,7 @@ module wm_regmap #(
   assign sweep_all_s   = {{(4 - NC) {1'b0}}, ctrl_readout_busy};
 
   wire                 any_busy_s = |sched_busy;
+  wire                 fuse_locked_s = any_busy_s | fuse_busy | rsel_busy | ~repair_ready;
   wire                 ctrl_busy_s = busy_all_s[acc_ctrl_s];
   wire                 ctrl_stopped_s = stopped_all_s[acc_ctrl_s];
   wire                 ctrl_sweep_s = sweep_all_s[acc_ctrl_s];
@@ -175,7 +195,8 @@ module wm_regmap #(
 
   wire wr_refused_s = acc_write_s & (acc_ro_s | (prot_p_s & any_busy_s) |
       (sel_prog_s & (|store_busy_s)) | (prot_b_s & ctrl_busy_s) |
-      (prot_r_s & (~ctrl_stopped_s | ctrl_sweep_s)) | start_refused_s);
+      (prot_r_s & (~ctrl_stopped_s | ctrl_sweep_s)) | (prot_f_s & fuse_locked_s) |
+      start_refused_s);
   assign rs_err = acc_valid_s & (~acc_mapped_s | wr_refused_s);
 
   // Enable writes per register from its own select and protection
@@ -228,7 +249,9 @@ module wm_regmap #(
   assign irq_set_s = ({{(IRQ_W - 4) {1'b0}}, done_evt_all_s} << IRQ_DONE_LSB) |
       ({{(IRQ_W - 1) {1'b0}}, sched_fail_evt} << IRQ_FAIL_BIT) |
       ({{(IRQ_W - 1) {1'b0}}, |overflow_any_s} << IRQ_OVERFLOW_BIT) |
-      ({{(IRQ_W - 1) {1'b0}}, sched_abort_evt} << IRQ_ABORT_BIT);
+      ({{(IRQ_W - 1) {1'b0}}, sched_abort_evt} << IRQ_ABORT_BIT) |
+      ({{(IRQ_W - 1) {1'b0}}, fuse_done_evt} << IRQ_FUSE_DONE_BIT) |
+      ({{(IRQ_W - 1) {1'b0}}, fuse_err_evt} << IRQ_FUSE_ERR_BIT);
 
   wire irq_clear_en_s = acc_write_s & sel_irq_status_s;
 
@@ -310,6 +333,24 @@ module wm_regmap #(
 
   wire [NUM_RESULT_REGS*32-1:0] result_all_s;
   assign result_all_s = {{(NUM_RESULT_REGS * 32 - NM * RES_W) {1'b0}}, sched_result};
+
+  // Fuse programming and REPAIR_SEL reads
+  wire                   wr_fuse_s = acc_write_s & ~fuse_locked_s;
+  wire [RSEL_GO_BIT-1:0] repair_sel_s;
+
+  wm_regmap_field #(
+      .WIDTH(RSEL_GO_BIT)
+  ) u_repair_sel (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (wr_fuse_s & sel_repair_sel_s),
+      .d    (load_clear_s[RSEL_GO_BIT-1:0]),
+      .q    (repair_sel_s)
+  );
+
+  assign fuse_program = wr_fuse_s & sel_fuse_ctrl_s & acc_wdata_s[FUSE_CTRL_PROGRAM_BIT];
+  assign rsel_go      = wr_fuse_s & sel_repair_sel_s & acc_wdata_s[RSEL_GO_BIT];
+  assign rsel_mem     = acc_wdata_s[RSEL_MEM_LSB+:MEM_IDX_W];
 
   // Program store access
   assign ps_we        = acc_write_s & sel_prog_s & ~(|store_busy_s);
@@ -458,6 +499,13 @@ module wm_regmap #(
   wire [ 3:0] done_all_s = {{(4 - NC) {1'b0}}, sched_done};
 
   reg  [31:0] status_s;
+  reg  [31:0] fuse_status_s;
+
+  always @(*) begin
+    fuse_status_s                              = 32'd0;
+    fuse_status_s[FSTAT_USED_LSB+:FUSE_USED_W] = fstat_used;
+    fuse_status_s[FSTAT_NO_ROOM_BIT+:4]        = fstat_flags;
+  end
 
   always @(*) begin
     status_s                          = 32'd0;
@@ -479,7 +527,11 @@ module wm_regmap #(
         ({32{sel_run_sel_s}} & run_sel_all_s[acc_glob_s[0]*32+:32]) |
         ({32{sel_weight_s}} & weight_all_s[acc_glob_s[2:0]*32+:32]) |
         ({32{sel_result_s}} & result_all_s[acc_glob_s[2:0]*32+:32]) |
-        ({32{sel_prog_s}} & {{(32 - ELEM_W) {1'b0}}, ps_rdata});
+        ({32{sel_prog_s}} & {{(32 - ELEM_W) {1'b0}}, ps_rdata}) |
+        ({32{sel_fuse_status_s}} & fuse_status_s) |
+        ({32{sel_repair_sel_s}} & {{(31 - RSEL_GO_BIT) {1'b0}}, rsel_busy, repair_sel_s}) |
+        ({32{sel_repair_data_s}} & (acc_glob_s == REG_REPAIR_DATA1[5:0] ? repair_data[63:32] :
+         repair_data[31:0]));
   end
 
   // Return read data, zero after a write

@@ -348,6 +348,10 @@ module wm_fuse_ctrl (
   // Blank rest of a word while scanning
   wire skip_word = fc_state_q == ST_SCAN && bit_ok && word_blank;
 
+  // Record lengths of the segment being loaded and of the current mask
+  wire [POS_W-1:0] load_len = rec_len(load_vp, mem_t128);
+  wire [POS_W-1:0] mask_len = rec_len(mask_q, mem_t128);
+
   // Steps that read a fuse bit
   wire needs_bit = (fc_state_q == ST_FIELD && step_fuse) || fc_state_q == ST_SCAN ||
       fc_state_q == ST_SKIP || fc_state_q == ST_SEEK;
@@ -361,7 +365,7 @@ module wm_fuse_ctrl (
   always @(*) begin
     if (seek_start) pos_value = {used_q[POS_W-1:BIT_IDX_W], {BIT_IDX_W{1'b0}}};
     else if (find_end) pos_value = used_q;
-    else if (room_add) pos_value = pos_q + rec_len(load_vp, mem_t128);
+    else if (room_add) pos_value = pos_q + load_len;
     else pos_value = {POS_W{1'b0}};
   end
 
@@ -505,7 +509,7 @@ module wm_fuse_ctrl (
               if (fc_op_q == FOP_LOAD) begin
                 fc_state_q <= ST_SCAN;
               end else begin
-                used_q <= used_q + rec_len(mask_q, mem_t128);
+                used_q <= used_q + mask_len;
                 next_memory();
               end
             end else begin
