@@ -28,6 +28,13 @@ module wm_mbist_core (
     apb_rs_err,
     irq,
     test_active,
+    efuse_rd,
+    efuse_addr,
+    efuse_rdata,
+    efuse_ready,
+    efuse_pgm,
+    efuse_bit,
+    efuse_busy,
     f72_me,
     f72_we,
     f72_addr,
@@ -124,6 +131,15 @@ module wm_mbist_core (
   output irq;
   output [NM-1:0] test_active;
 
+  // eFuse macro
+  output efuse_rd;
+  output [FUSE_WADDR_W-1:0] efuse_addr;
+  input [FUSE_WORD_W-1:0] efuse_rdata;
+  input efuse_ready;
+  output efuse_pgm;
+  output [FUSE_BIT_W-1:0] efuse_bit;
+  input efuse_busy;
+
   // S72 group
   input [N72-1:0] f72_me;
   input [N72-1:0] f72_we;
@@ -178,7 +194,6 @@ module wm_mbist_core (
 
   // Synchronize core reset
   wire srst_n;
-  wire repair_ready;
 
   wm_rst_sync u_rst_sync (
       .clk   (clk),
@@ -188,25 +203,36 @@ module wm_mbist_core (
 
   assign core_rst_n = srst_n;
 
+  // Fuse controller and repair chain buses
+  wire                    fuse_program;
+  wire                    rsel_go;
+  wire [   MEM_IDX_W-1:0] rsel_mem;
+  wire                    rsel_busy;
+  wire [2*REG_DATA_W-1:0] repair_data;
+  wire                    fuse_busy;
+  wire                    repair_ready;
+  wire                    fuse_load;
+  wire                    fuse_done_evt;
+  wire                    fuse_err_evt;
+  wire [ FUSE_USED_W-1:0] fstat_used;
+  wire                    fstat_no_room;
+  wire                    fstat_verify_err;
+  wire                    fstat_bad_index;
+  wire                    fstat_skipped;
+  wire [          NM-1:0] fuse_iso;
+  wire [          NC-1:0] fc_ch_req;
+  wire                    fc_ch_write;
+  wire [   CMD_IDX_W-1:0] fc_ch_mem;
+  wire [   SEG_MAX_W-1:0] fc_ch_wdata;
+  wire [          NC-1:0] fc_ch_ack;
+  wire [NC*SEG_MAX_W-1:0] fc_ch_rdata;
+
+  // Hold the memories' users until power-on repair is complete, in Lean only until reset ends
   generate
-    if (FULL != 0) begin : g_repair_ready
-      reg repair_ready_q;
-
-      // Release functional reset one cycle after the core, no fuse load yet
-      always @(posedge clk or negedge srst_n) begin
-        if (!srst_n) begin
-          repair_ready_q <= 1'b0;
-        end else begin
-          repair_ready_q <= 1'b1;
-        end
-      end
-
-      assign repair_ready = repair_ready_q;
-      assign func_rst_n   = repair_ready_q;
-    end else begin : g_lean_ready
-      // Lean has no repair to wait for
-      assign repair_ready = 1'b1;
-      assign func_rst_n   = srst_n;
+    if (FULL != 0) begin : g_func_full
+      assign func_rst_n = repair_ready;
+    end else begin : g_func_lean
+      assign func_rst_n = srst_n;
     end
   endgenerate
 
@@ -502,6 +528,14 @@ module wm_mbist_core (
             .q    (cl_hold[c])
         );
 
+        // Chain access of the controller
+        wire                    ctrl_ch_req;
+        wire                    ctrl_ch_write;
+        wire [   CMD_IDX_W-1:0] ctrl_ch_mem;
+        wire [   SEG_MAX_W-1:0] ctrl_ch_wdata;
+        wire                    ctrl_ch_ack;
+        wire [   SEG_MAX_W-1:0] ctrl_ch_rdata;
+
         // Controller
         wire [        OP_W-1:0] sp_op;
         wire [      MAX_AW-1:0] sp_addr;
@@ -533,12 +567,6 @@ module wm_mbist_core (
         wire [  MAX_SPARES-1:0] an_new_mask;
         wire [  MAX_SPARES-1:0] an_bad_mask;
         wire [  MAX_SPARES-1:0] an_super_mask;
-        wire                    ctrl_ch_req;
-        wire                    ctrl_ch_write;
-        wire [   CMD_IDX_W-1:0] ctrl_ch_mem;
-        wire [   SEG_MAX_W-1:0] ctrl_ch_wdata;
-        wire                    ctrl_ch_ack = 1'b0;
-        wire [   SEG_MAX_W-1:0] ctrl_ch_rdata = {SEG_MAX_W{1'b0}};
 
         wm_ctrl #(
             .SHAPE (SHAPE),
@@ -723,6 +751,7 @@ module wm_mbist_core (
                 .hold_clamp   (hold_modes[1]),
                 .hold_intest  (hold_modes[2]),
                 .clamp_en     (clamp_upd[m*PPM+:PPM]),
+                .seg_iso      (fuse_iso[FIRST+m]),
                 .col_fail     (col_fail[m]),
                 .test_active  (test_active[FIRST+m]),
                 .f_me         (f72_me[G]),
@@ -738,10 +767,6 @@ module wm_mbist_core (
                 .m_addr       (m72_addr[G*S72_AW+:S72_AW]),
                 .m_din        (m72_din[G*S72_DW+:S72_DW]),
                 .m_dout       (m72_dout[G*S72_DW+:S72_DW]),
-                .m_rr_valid   (m72_rr_valid[G*S72_SPARE_ROWS+:S72_SPARE_ROWS]),
-                .m_rr_addr    (m72_rr_addr[G*S72_SPARE_ROWS*S72_ROW_W+:S72_SPARE_ROWS*S72_ROW_W]),
-                .m_cr_valid   (m72_cr_valid[G*S72_SPARE_COLS+:S72_SPARE_COLS]),
-                .m_cr_io      (m72_cr_io[G*S72_SPARE_COLS*IO_IDX_W+:S72_SPARE_COLS*IO_IDX_W]),
                 .intest_sel   (wr_intest & (wr_intest_collar == m)),
                 .intest_data  (wr_intest_data),
                 .intest_select(wr_intest_select),
@@ -768,35 +793,32 @@ module wm_mbist_core (
           for (m = 0; m < NMEM; m = m + 1) begin : g_mem
             localparam integer G = SFIRST + m;
             wm_collar_t128 u_collar (
-                .clk(clk),
-                .rst_n(srst_n),
-                .sp_word(tap_word[m*WORD_W+:WORD_W]),
-                .col_index(m[CMD_IDX_W-1:0]),
-                .iosel(iosel[DW-1:0]),
-                .hold_safe(hold_modes[0]),
-                .hold_clamp(hold_modes[1]),
+                .clk        (clk),
+                .rst_n      (srst_n),
+                .sp_word    (tap_word[m*WORD_W+:WORD_W]),
+                .col_index  (m[CMD_IDX_W-1:0]),
+                .iosel      (iosel[DW-1:0]),
+                .hold_safe  (hold_modes[0]),
+                .hold_clamp (hold_modes[1]),
                 .hold_intest(hold_modes[2]),
-                .clamp_en(clamp_upd[m*PPM+:PPM]),
-                .col_fail(col_fail[m]),
+                .clamp_en   (clamp_upd[m*PPM+:PPM]),
+                .seg_iso    (fuse_iso[FIRST+m]),
+                .col_fail   (col_fail[m]),
                 .test_active(test_active[FIRST+m]),
-                .f_re(f128_re[G]),
-                .f_raddr(f128_raddr[G*T128_AW+:T128_AW]),
-                .f_rdata(f128_rdata[G*T128_DW+:T128_DW]),
-                .f_we(f128_we[G]),
-                .f_waddr(f128_waddr[G*T128_AW+:T128_AW]),
-                .f_wdata(f128_wdata[G*T128_DW+:T128_DW]),
-                .m_re(m128_re[G]),
-                .m_rcken(m128_rcken[G]),
-                .m_raddr(m128_raddr[G*T128_AW+:T128_AW]),
-                .m_dout(m128_dout[G*T128_DW+:T128_DW]),
-                .m_we(m128_we[G]),
-                .m_wcken(m128_wcken[G]),
-                .m_waddr(m128_waddr[G*T128_AW+:T128_AW]),
-                .m_din(m128_din[G*T128_DW+:T128_DW]),
-                .m_rr_valid(m128_rr_valid[G*T128_SPARE_ROWS+:T128_SPARE_ROWS]),
-                .m_rr_addr(m128_rr_addr[G*T128_SPARE_ROWS*T128_ROW_W+:T128_SPARE_ROWS*T128_ROW_W]),
-                .m_cr_valid(m128_cr_valid[G*T128_SPARE_COLS+:T128_SPARE_COLS]),
-                .m_cr_io(m128_cr_io[G*T128_SPARE_COLS*IO_IDX_W+:T128_SPARE_COLS*IO_IDX_W])
+                .f_re       (f128_re[G]),
+                .f_raddr    (f128_raddr[G*T128_AW+:T128_AW]),
+                .f_rdata    (f128_rdata[G*T128_DW+:T128_DW]),
+                .f_we       (f128_we[G]),
+                .f_waddr    (f128_waddr[G*T128_AW+:T128_AW]),
+                .f_wdata    (f128_wdata[G*T128_DW+:T128_DW]),
+                .m_re       (m128_re[G]),
+                .m_rcken    (m128_rcken[G]),
+                .m_raddr    (m128_raddr[G*T128_AW+:T128_AW]),
+                .m_dout     (m128_dout[G*T128_DW+:T128_DW]),
+                .m_we       (m128_we[G]),
+                .m_wcken    (m128_wcken[G]),
+                .m_waddr    (m128_waddr[G*T128_AW+:T128_AW]),
+                .m_din      (m128_din[G*T128_DW+:T128_DW])
             );
           end
         end
@@ -828,6 +850,121 @@ module wm_mbist_core (
                 .m_din      (m32_din[G*S32_DW+:S32_DW]),
                 .m_dout     (m32_dout[G*S32_DW+:S32_DW])
             );
+          end
+        end
+
+        // Repair chain
+        if (REPAIR != 0) begin : g_chain
+          localparam integer ROWS = wm_shape_spare_rows(SHAPE);
+          localparam integer COLS = wm_shape_spare_cols(SHAPE);
+          localparam integer ROW_W = wm_shape_row_w(SHAPE);
+
+          reg                       own_ctrl_q;
+          wire                      ch_req;
+          wire                      ch_ack;
+          wire [     SEG_MAX_W-1:0] ch_rdata;
+          wire [          NMEM-1:0] ch_iso;
+          wire [NMEM*SEG_MAX_W-1:0] ch_seg;
+
+          // Hand the chain to the controller while it is busy
+          // The owner changes only between accesses, so an access of the fuse controller that
+          // meets a run start completes before the controller takes over.
+          always @(posedge clk or negedge srst_n) begin
+            if (!srst_n) begin
+              own_ctrl_q <= 1'b0;
+            end else if (!(own_ctrl_q ? ctrl_ch_req : fc_ch_req[c])) begin
+              own_ctrl_q <= ctrl_busy[c];
+            end
+          end
+
+          // Include every segment in the power-on load, when func_rst_n holds every user
+          assign ch_iso = own_ctrl_q ? test_active[FIRST+:NMEM] :
+              ({NMEM{fuse_load}} | (test_active[FIRST+:NMEM] & fuse_iso[FIRST+:NMEM]));
+          assign ch_req = own_ctrl_q ? ctrl_ch_req : fc_ch_req[c];
+
+          wm_repair_chain #(
+              .SHAPE(SHAPE),
+              .NMEM (NMEM)
+          ) u_chain (
+              .clk     (clk),
+              .rst_n   (srst_n),
+              .ch_req  (ch_req),
+              .ch_write(own_ctrl_q ? ctrl_ch_write : fc_ch_write),
+              .ch_mem  (own_ctrl_q ? ctrl_ch_mem : fc_ch_mem),
+              .ch_wdata(own_ctrl_q ? ctrl_ch_wdata : fc_ch_wdata),
+              .ch_ack  (ch_ack),
+              .ch_rdata(ch_rdata),
+              .ch_iso  (ch_iso),
+              .ch_seg  (ch_seg)
+          );
+
+          assign ctrl_ch_ack                         = own_ctrl_q && ch_ack;
+          assign ctrl_ch_rdata                       = ch_rdata;
+          assign fc_ch_ack[c]                        = !own_ctrl_q && ch_ack;
+          assign fc_ch_rdata[c*SEG_MAX_W+:SEG_MAX_W] = ch_rdata;
+
+          // Drive the repair ports from the segments
+          for (m = 0; m < NMEM; m = m + 1) begin : g_port
+            localparam integer G = SFIRST + m;
+            wire [SEG_MAX_W-1:0] seg = ch_seg[m*SEG_MAX_W+:SEG_MAX_W];
+            genvar k;
+
+            for (k = 0; k < ROWS; k = k + 1) begin : g_row
+              localparam integer LSB = wm_seg_row_lsb(SHAPE, k);
+              if (SHAPE == SHAPE_S72) begin : g_port72
+                assign m72_rr_valid[G*ROWS+k]               = seg[LSB+SPF_VALID];
+                assign m72_rr_addr[(G*ROWS+k)*ROW_W+:ROW_W] = seg[LSB+SPF_ADDR_LSB+:ROW_W];
+              end else begin : g_port128
+                assign m128_rr_valid[G*ROWS+k]               = seg[LSB+SPF_VALID];
+                assign m128_rr_addr[(G*ROWS+k)*ROW_W+:ROW_W] = seg[LSB+SPF_ADDR_LSB+:ROW_W];
+              end
+            end
+
+            for (k = 0; k < COLS; k = k + 1) begin : g_col
+              localparam integer LSB = wm_seg_col_lsb(SHAPE, k);
+              if (SHAPE == SHAPE_S72) begin : g_port72
+                assign m72_cr_valid[G*COLS+k]                   = seg[LSB+SPF_VALID];
+                assign m72_cr_io[(G*COLS+k)*IO_IDX_W+:IO_IDX_W] = seg[LSB+SPF_ADDR_LSB+:IO_IDX_W];
+              end else begin : g_port128
+                assign m128_cr_valid[G*COLS+k]                   = seg[LSB+SPF_VALID];
+                assign m128_cr_io[(G*COLS+k)*IO_IDX_W+:IO_IDX_W] = seg[LSB+SPF_ADDR_LSB+:IO_IDX_W];
+              end
+            end
+          end
+        end else begin : g_no_chain
+          assign ctrl_ch_ack                         = 1'b0;
+          assign ctrl_ch_rdata                       = {SEG_MAX_W{1'b0}};
+          assign fc_ch_ack[c]                        = 1'b0;
+          assign fc_ch_rdata[c*SEG_MAX_W+:SEG_MAX_W] = {SEG_MAX_W{1'b0}};
+          wire [SEG_MAX_W+CMD_IDX_W+2:0] chain_unused = {
+            fc_ch_req[c], ctrl_ch_req, ctrl_ch_write, ctrl_ch_mem, ctrl_ch_wdata
+          };
+
+          // Lean keeps the repair ports of a shape with spares at 0
+          if (SHAPE == SHAPE_S72) begin : g_idle72
+            localparam integer ROWS = S72_SPARE_ROWS;
+            localparam integer COLS = S72_SPARE_COLS;
+
+            assign m72_rr_valid[SFIRST*ROWS+:NMEM*ROWS] = {(NMEM * ROWS) {1'b0}};
+            assign m72_rr_addr[SFIRST*ROWS*S72_ROW_W+:NMEM*ROWS*S72_ROW_W] = {
+              (NMEM * ROWS * S72_ROW_W) {1'b0}
+            };
+            assign m72_cr_valid[SFIRST*COLS+:NMEM*COLS] = {(NMEM * COLS) {1'b0}};
+            assign m72_cr_io[SFIRST*COLS*IO_IDX_W+:NMEM*COLS*IO_IDX_W] = {
+              (NMEM * COLS * IO_IDX_W) {1'b0}
+            };
+          end else if (SHAPE == SHAPE_T128) begin : g_idle128
+            localparam integer ROWS = T128_SPARE_ROWS;
+            localparam integer COLS = T128_SPARE_COLS;
+
+            assign m128_rr_valid[SFIRST*ROWS+:NMEM*ROWS] = {(NMEM * ROWS) {1'b0}};
+            assign m128_rr_addr[SFIRST*ROWS*T128_ROW_W+:NMEM*ROWS*T128_ROW_W] = {
+              (NMEM * ROWS * T128_ROW_W) {1'b0}
+            };
+            assign m128_cr_valid[SFIRST*COLS+:NMEM*COLS] = {(NMEM * COLS) {1'b0}};
+            assign m128_cr_io[SFIRST*COLS*IO_IDX_W+:NMEM*COLS*IO_IDX_W] = {
+              (NMEM * COLS * IO_IDX_W) {1'b0}
+            };
           end
         end
       end else begin : g_absent
@@ -890,8 +1027,17 @@ module wm_mbist_core (
       .sched_unrep_evt     (sched_unrep_evt),
       .sched_abort_evt     (sched_abort_evt),
       .repair_ready        (repair_ready),
-      .fuse_busy           (1'b0),
+      .fuse_busy           (fuse_busy),
       .cl_hold             (cl_hold),
+      .fuse_program        (fuse_program),
+      .rsel_go             (rsel_go),
+      .rsel_mem            (rsel_mem),
+      .rsel_busy           (rsel_busy),
+      .repair_data         (repair_data),
+      .fstat_used          (fstat_used),
+      .fstat_flags         ({fstat_skipped, fstat_bad_index, fstat_verify_err, fstat_no_room}),
+      .fuse_done_evt       (fuse_done_evt),
+      .fuse_err_evt        (fuse_err_evt),
       .ps_we               (ps_we),
       .ps_waddr            (ps_waddr),
       .ps_wdata            (ps_wdata),
@@ -923,6 +1069,74 @@ module wm_mbist_core (
       .ctrl_repair_status  (ctrl_repair_status),
       .irq                 (irq)
   );
+
+  // Fuse controller, Full only
+  generate
+    if (FULL != 0) begin : g_fuse
+      wm_fuse_ctrl #(
+          .NUM_CLUSTERS(NUM_CLUSTERS),
+          .CL_SHAPE    (CL_SHAPE),
+          .CL_MEMS     (CL_MEMS)
+      ) u_fuse_ctrl (
+          .clk             (clk),
+          .rst_n           (srst_n),
+          .efuse_rd        (efuse_rd),
+          .efuse_addr      (efuse_addr),
+          .efuse_rdata     (efuse_rdata),
+          .efuse_ready     (efuse_ready),
+          .efuse_pgm       (efuse_pgm),
+          .efuse_bit       (efuse_bit),
+          .efuse_busy      (efuse_busy),
+          .fuse_program    (fuse_program),
+          .rsel_go         (rsel_go),
+          .rsel_mem        (rsel_mem),
+          .rsel_busy       (rsel_busy),
+          .repair_data     (repair_data),
+          .fuse_busy       (fuse_busy),
+          .repair_ready    (repair_ready),
+          .fuse_load       (fuse_load),
+          .fuse_done_evt   (fuse_done_evt),
+          .fuse_err_evt    (fuse_err_evt),
+          .fstat_used      (fstat_used),
+          .fstat_no_room   (fstat_no_room),
+          .fstat_verify_err(fstat_verify_err),
+          .fstat_bad_index (fstat_bad_index),
+          .fstat_skipped   (fstat_skipped),
+          .fuse_iso        (fuse_iso),
+          .fc_ch_req       (fc_ch_req),
+          .fc_ch_write     (fc_ch_write),
+          .fc_ch_mem       (fc_ch_mem),
+          .fc_ch_wdata     (fc_ch_wdata),
+          .fc_ch_ack       (fc_ch_ack),
+          .fc_ch_rdata     (fc_ch_rdata)
+      );
+    end else begin : g_no_fuse
+      wire fuse_unused = |{fuse_program, rsel_go, rsel_mem, fc_ch_ack, fc_ch_rdata, efuse_rdata,
+          efuse_ready, efuse_busy, fuse_load, fc_ch_write, fc_ch_mem, fc_ch_wdata};
+
+      assign efuse_rd         = 1'b0;
+      assign efuse_addr       = {FUSE_WADDR_W{1'b0}};
+      assign efuse_pgm        = 1'b0;
+      assign efuse_bit        = {FUSE_BIT_W{1'b0}};
+      assign rsel_busy        = 1'b0;
+      assign repair_data      = {(2 * REG_DATA_W) {1'b0}};
+      assign fuse_busy        = 1'b0;
+      assign repair_ready     = 1'b1;
+      assign fuse_load        = 1'b0;
+      assign fuse_done_evt    = 1'b0;
+      assign fuse_err_evt     = 1'b0;
+      assign fstat_used       = {FUSE_USED_W{1'b0}};
+      assign fstat_no_room    = 1'b0;
+      assign fstat_verify_err = 1'b0;
+      assign fstat_bad_index  = 1'b0;
+      assign fstat_skipped    = 1'b0;
+      assign fuse_iso         = {NM{1'b0}};
+      assign fc_ch_req        = {NC{1'b0}};
+      assign fc_ch_write      = 1'b0;
+      assign fc_ch_mem        = {CMD_IDX_W{1'b0}};
+      assign fc_ch_wdata      = {SEG_MAX_W{1'b0}};
+    end
+  endgenerate
 
   // Scheduler
   wm_sched #(

@@ -94,6 +94,7 @@ localparam integer FSTAT_NO_ROOM_BIT = 16;
 localparam integer FSTAT_VERIFY_ERR_BIT = 17;
 localparam integer FSTAT_BAD_INDEX_BIT = 18;
 localparam integer FSTAT_SKIPPED_BIT = 19;
+localparam integer FSTAT_FLAGS_W = 4;
 
 // REPAIR_SEL and REPAIR_DATA fields
 localparam integer RSEL_MEM_LSB = 0;
