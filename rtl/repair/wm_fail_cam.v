@@ -74,7 +74,6 @@ module wm_fail_cam (
   reg [NPOS-1:0] cam_slot_eq_q;
   reg [   C-1:0] cam_col_eq_q;
   reg [NPOS-1:0] cam_wr_slot;
-  reg [   C-1:0] cam_wr_col;
   reg [NPOS-1:0] cam_clr_slot;
   reg [ NRE-1:0] cam_set_must;
 
@@ -85,10 +84,8 @@ module wm_fail_cam (
   reg [ NRE-1:0] cam_io_held;
   reg [NPOS-1:0] cam_slot_hit;
   reg [ NRE-1:0] cam_alloc;
-  reg [   C-1:0] cam_col_alloc;
   reg [NPOS-1:0] cam_first_free;
   reg            cam_free_any;
-  reg            cam_col_free_any;
   reg            cam_lower_full;
 
   always @(*) begin : cam_views
@@ -103,19 +100,14 @@ module wm_fail_cam (
     end
   end
 
-  // Pick the lowest free entry, slot and column entry
+  // Pick the lowest free entry and slot
   always @(*) begin : cam_pick
-    integer e, col, c;
+    integer e, c;
 
-    cam_free_any     = 1'b0;
-    cam_col_free_any = 1'b0;
+    cam_free_any = 1'b0;
     for (e = 0; e < NRE; e = e + 1) begin
       cam_alloc[e] = ~cam_ent_valid[e] & ~cam_free_any;
       cam_free_any = cam_free_any | ~cam_ent_valid[e];
-    end
-    for (col = 0; col < C; col = col + 1) begin
-      cam_col_alloc[col] = ~cam_col_valid_q[col] & ~cam_col_free_any;
-      cam_col_free_any   = cam_col_free_any | ~cam_col_valid_q[col];
     end
     for (e = 0; e < NRE; e = e + 1) begin
       cam_lower_full = 1'b1;
@@ -156,8 +148,26 @@ module wm_fail_cam (
             (cam_row_promote & cam_row_hit[e]));
       end
     end
-    cam_wr_col = {C{cam_write & cam_col_promote}} & cam_col_alloc;
   end
+
+  // Push a new must-repair column in at entry zero, the entries filling in order
+  wire cam_col_push = cam_write & cam_col_promote;
+  wire [(C+1)*IO_IDX_W-1:0] cam_col_shift = {cam_col_io, s2_io};
+  wire [C:0] cam_col_valid_shift = {cam_col_valid_q, 1'b1};
+  wire [C-1:0] cam_col_valid_d = cam_col_push ? cam_col_valid_shift[C-1:0] : cam_col_valid_q;
+  wire unused_col_shift = &{1'b0, cam_col_shift[(C+1)*IO_IDX_W-1:C*IO_IDX_W],
+      cam_col_valid_shift[C]};
+
+  wm_gated_reg #(
+      .WIDTH    (C * IO_IDX_W),
+      .HAS_RESET(0)
+  ) u_col_io (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (cam_col_push),
+      .d    (cam_col_shift[C*IO_IDX_W-1:0]),
+      .q    (cam_col_io)
+  );
 
   // Update the flags
   always @(posedge clk or negedge rst_n) begin
@@ -176,7 +186,7 @@ module wm_fail_cam (
     end else begin
       cam_slot_valid_q <= (cam_slot_valid_q & ~cam_clr_slot) | cam_wr_slot;
       cam_must_q       <= cam_must_q | cam_set_must;
-      cam_col_valid_q  <= cam_col_valid_q | cam_wr_col;
+      cam_col_valid_q  <= cam_col_valid_d;
       cam_overflow_q   <= cam_overflow_q | (cam_live & cam_overflow_now);
       cam_s2_valid_q   <= cam_cell_valid;
     end
@@ -185,7 +195,7 @@ module wm_fail_cam (
   // Store rows with their first I/O
   // Slot zero is only ever written for the entry of the stage-two row, so its row is
   // reloaded with the same value and one clock gate serves both fields.
-  genvar ge, gc, gj;
+  genvar ge, gc;
 
   generate
     for (ge = 0; ge < NRE; ge = ge + 1) begin : g_ent
@@ -214,18 +224,6 @@ module wm_fail_cam (
       end
     end
 
-    for (gj = 0; gj < C; gj = gj + 1) begin : g_col
-      wm_gated_reg #(
-          .WIDTH    (IO_IDX_W),
-          .HAS_RESET(0)
-      ) u_io (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .en   (cam_wr_col[gj]),
-          .d    (s2_io),
-          .q    (cam_col_io[gj*IO_IDX_W+:IO_IDX_W])
-      );
-    end
   endgenerate
 
   // Compare against the entries as they stand after this cycle's write
@@ -245,7 +243,9 @@ module wm_fail_cam (
           cam_slot_io[e*IO_IDX_W+:IO_IDX_W] == cmp_io;
     end
     for (col = 0; col < C; col = col + 1) begin
-      cam_col_eq_q[col] <= cam_wr_col[col] ? cam_same_io : cam_col_io[col*IO_IDX_W+:IO_IDX_W] == cmp_io;
+      cam_col_eq_q[col] <= cam_col_push ?
+          cam_col_shift[col*IO_IDX_W+:IO_IDX_W] == cmp_io :
+          cam_col_io[col*IO_IDX_W+:IO_IDX_W] == cmp_io;
     end
   end
 
