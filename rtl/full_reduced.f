@@ -29,6 +29,7 @@ rtl/bist/wm_ctrl.v
 rtl/repair/wm_fail_cam.v
 rtl/repair/wm_spare_rec.v
 rtl/repair/wm_bira_order.v
+rtl/repair/wm_bira_assign.v
 rtl/repair/wm_bira.v
 rtl/repair/wm_repair_an.v
 // collar

@@ -368,138 +368,49 @@ module wm_bira (
   end
 
   // Try the physical assignments of the order
-  // One line on two available spares tries the lower spare first, and as many lines as
-  // spares leave a single choice of spares, so at most two choices exist per kind.
-  reg  [    R-1:0] acc_row_lo;
-  reg  [    R-1:0] acc_row_hi;
-  reg  [    C-1:0] acc_col_lo;
-  reg  [    C-1:0] acc_col_hi;
-  reg  [    R-1:0] acc_row_opt0;
-  reg  [    R-1:0] acc_row_opt1;
-  reg  [    C-1:0] acc_col_opt0;
-  reg  [    C-1:0] acc_col_opt1;
-  reg              acc_row_two;
-  reg              acc_col_two;
-  reg              acc_seen;
-  wire [CNT_W-1:0] acc_row_lines = bira_must_rows + sel_rows_used;
-  wire [CNT_W-1:0] acc_col_lines = bira_must_cols + sel_cols_used;
+  wire          acc_found;
+  wire [NS-1:0] acc_new;
+  wire [NS-1:0] acc_super;
 
-  function automatic accept;
-    input [R-1:0] rows;
-    input [C-1:0] cols;
-    input [R-1:0] xok_row;
-    input [C-1:0] xok_col;
-    input [R-1:0] in_row;
-    input [C-1:0] in_col;
-    input [R*C-1:0] forbid;
-    integer ak, aj;
-    begin
-      accept = ((rows & ~xok_row) == {R{1'b0}}) & ((cols & ~xok_col) == {C{1'b0}});
-      for (ak = 0; ak < R; ak = ak + 1) begin
-        for (aj = 0; aj < C; aj = aj + 1) begin
-          if (forbid[ak*C+aj] && in_row[ak] && in_col[aj]) accept = 1'b0;
-        end
-      end
-    end
-  endfunction
+  wm_bira_assign #(
+      .SHAPE(SHAPE)
+  ) u_assign (
+      .asg_cover    (sel_cover),
+      .asg_rows_used(sel_rows_used),
+      .asg_cols_used(sel_cols_used),
+      .asg_must_rows(bira_must_rows),
+      .asg_must_cols(bira_must_cols),
+      .asg_avail    ({bira_avail_col, bira_avail_row}),
+      .asg_used     (seg_used),
+      .asg_xok      ({bira_xok_col_q, bira_xok_row_q}),
+      .asg_sup      ({bira_sup_col_q, bira_sup_row_q}),
+      .asg_forbid   (rec_forbid),
+      .asg_found    (acc_found),
+      .asg_new      (acc_new),
+      .asg_super    (acc_super)
+  );
 
-  always @(*) begin : acc_spares
-    integer rs, cs;
-
-    acc_row_lo = {R{1'b0}};
-    acc_row_hi = {R{1'b0}};
-    acc_col_lo = {C{1'b0}};
-    acc_col_hi = {C{1'b0}};
-    acc_seen   = 1'b0;
-    for (rs = 0; rs < R; rs = rs + 1) begin
-      acc_row_lo[rs] = bira_avail_row[rs] & ~acc_seen;
-      acc_seen       = acc_seen | bira_avail_row[rs];
-    end
-    acc_seen = 1'b0;
-    for (rs = R - 1; rs >= 0; rs = rs - 1) begin
-      acc_row_hi[rs] = bira_avail_row[rs] & ~acc_seen;
-      acc_seen       = acc_seen | bira_avail_row[rs];
-    end
-    acc_seen = 1'b0;
-    for (cs = 0; cs < C; cs = cs + 1) begin
-      acc_col_lo[cs] = bira_avail_col[cs] & ~acc_seen;
-      acc_seen       = acc_seen | bira_avail_col[cs];
-    end
-    acc_seen = 1'b0;
-    for (cs = C - 1; cs >= 0; cs = cs - 1) begin
-      acc_col_hi[cs] = bira_avail_col[cs] & ~acc_seen;
-      acc_seen       = acc_seen | bira_avail_col[cs];
-    end
-    acc_row_two  = (acc_row_lines != 0) & (acc_row_lines != bira_avail_rows);
-    acc_col_two  = (acc_col_lines != 0) & (acc_col_lines != bira_avail_cols);
-    acc_row_opt0 = (acc_row_lines == 0) ? {R{1'b0}} : acc_row_two ? acc_row_lo : bira_avail_row;
-    acc_row_opt1 = acc_row_hi;
-    acc_col_opt0 = (acc_col_lines == 0) ? {C{1'b0}} : acc_col_two ? acc_col_lo : bira_avail_col;
-    acc_col_opt1 = acc_col_hi;
-  end
-
-  wire [R-1:0] acc_in_row = seg_used[R-1:0] & ~bira_sup_row_q;
-  wire [C-1:0] acc_in_col = seg_used[R+:C] & ~bira_sup_col_q;
-  wire acc_00 = accept(
-      acc_row_opt0,
-      acc_col_opt0,
-      bira_xok_row_q,
-      bira_xok_col_q,
-      acc_in_row | acc_row_opt0,
-      acc_in_col | acc_col_opt0,
-      rec_forbid
-  );
-  wire acc_01 = acc_col_two & accept(
-      acc_row_opt0,
-      acc_col_opt1,
-      bira_xok_row_q,
-      bira_xok_col_q,
-      acc_in_row | acc_row_opt0,
-      acc_in_col | acc_col_opt1,
-      rec_forbid
-  );
-  wire acc_10 = acc_row_two & accept(
-      acc_row_opt1,
-      acc_col_opt0,
-      bira_xok_row_q,
-      bira_xok_col_q,
-      acc_in_row | acc_row_opt1,
-      acc_in_col | acc_col_opt0,
-      rec_forbid
-  );
-  wire acc_11 = acc_row_two & acc_col_two & accept(
-      acc_row_opt1,
-      acc_col_opt1,
-      bira_xok_row_q,
-      bira_xok_col_q,
-      acc_in_row | acc_row_opt1,
-      acc_in_col | acc_col_opt1,
-      rec_forbid
-  );
-  wire acc_found = sel_cover & (acc_00 | acc_01 | acc_10 | acc_11);
-  wire [R-1:0] acc_rows = (acc_00 | acc_01) ? acc_row_opt0 : acc_row_opt1;
-  wire [C-1:0] acc_cols = (acc_00 | (~acc_01 & acc_10)) ? acc_col_opt0 : acc_col_opt1;
 
   // Write the winning lines in a second scan, lower spares on lower lines
   // Each position is fed twice, so its value is still on the compare bus when its matches
   // come back. A column line shows at every slot of its I/O and is taken once.
-  reg wr_phase_q;
-  reg wr_seen;
-  reg [CNT_W-1:0] wr_rows_done_q;
-  reg [CNT_W-1:0] wr_cols_done_q;
-  reg wr_row_slot;
-  reg wr_ent_valid;
-  reg wr_slot_valid;
-  reg [R-1:0] wr_row_first;
-  reg [C-1:0] wr_col_first;
-  reg [R*RW-1:0] bira_wr_row;
-  reg [C*IO_IDX_W-1:0] bira_wr_io;
-  reg [NS-1:0] bira_wr;
+  reg                   wr_phase_q;
+  reg                   wr_seen;
+  reg  [     CNT_W-1:0] wr_rows_done_q;
+  reg  [     CNT_W-1:0] wr_cols_done_q;
+  reg                   wr_row_slot;
+  reg                   wr_ent_valid;
+  reg                   wr_slot_valid;
+  reg  [         R-1:0] wr_row_first;
+  reg  [         C-1:0] wr_col_first;
+  reg  [      R*RW-1:0] bira_wr_row;
+  reg  [C*IO_IDX_W-1:0] bira_wr_io;
+  reg  [        NS-1:0] bira_wr;
 
-  wire wr_live = bira_in_write & wr_phase_q;
-  wire [CNT_W-1:0] wr_rows_new = ones_of({{(NRE - R) {1'b0}}, bira_new_q[R-1:0]});
-  wire [CNT_W-1:0] wr_cols_new = ones_of({{(NRE - C) {1'b0}}, bira_new_q[R+:C]});
-  wire wr_on_col_entry = bira_cnt_q >= POS_NPOS;
+  wire                  wr_live = bira_in_write & wr_phase_q;
+  wire [     CNT_W-1:0] wr_rows_new = ones_of({{(NRE - R) {1'b0}}, bira_new_q[R-1:0]});
+  wire [     CNT_W-1:0] wr_cols_new = ones_of({{(NRE - C) {1'b0}}, bira_new_q[R+:C]});
+  wire                  wr_on_col_entry = bira_cnt_q >= POS_NPOS;
 
   always @(*) begin : wr_view
     integer e, c, cs, rs;
@@ -649,8 +560,8 @@ module wm_bira (
         ST_ACCEPT: begin
           bira_cnt_q <= {POS_W{1'b0}};
           if (acc_found) begin
-            bira_new_q   <= {acc_cols, acc_rows};
-            bira_super_q <= {acc_in_col ^ seg_used[R+:C], acc_in_row ^ seg_used[R-1:0]};
+            bira_new_q   <= acc_new;
+            bira_super_q <= acc_super;
             bira_state_q <= ST_WRITE;
           end else if (bira_ord_q == ORD_LAST) begin
             bira_state_q <= ST_HOLD;
