@@ -152,9 +152,11 @@ module wm_fuse_port (
     end
   end
 
-  assign efuse_rd   = rd_q;
+  // Gate the macro requests with the reset as well, because a stray program pulse cannot be
+  // undone.
+  assign efuse_rd   = rd_q && rst_n;
   assign efuse_addr = pos_q[FUSE_BIT_W-1:BIT_IDX_W];
-  assign efuse_pgm  = pgm_q;
+  assign efuse_pgm  = pgm_q && rst_n;
   assign efuse_bit  = pos_q[FUSE_BIT_W-1:0];
   assign pulse_done = pulse_state_q == PS_DONE;
   assign pos        = pos_q;
