@@ -210,8 +210,14 @@ task automatic script_wait_idle();
     fail($sformatf("controllers still busy after %0d cycles", script_run_limit));
     for (int c = 0; c < NC; c = c + 1) begin
       bist_read(controller_register(c, CREG_CTRL_STATUS), data);
-      note($sformatf("controller %0d CTRL_STATUS 0x%08h, test_active 0x%0h", c, data, test_active));
+      note($sformatf("controller %0d CTRL_STATUS 0x%08h, test_active 0x%0h, last test access %0d cycles ago", c, data,
+                     test_active, cycle - last_access[c]));
     end
+
+    // End the hang so that the later steps still run
+    bist_write(REG_RUN_CTRL, 32'd1 << RUN_CTRL_ABORT_ALL_BIT);
+    scenario_wait_idle(4'hF, 20000, idle);
+    if (!idle) fail("controllers still busy 20000 cycles after ABORT_ALL");
   end
 endtask
 
