@@ -34,6 +34,9 @@ rtl/repair/wm_bira.v
 rtl/repair/wm_repair_an.v
 rtl/repair/wm_repair_seg.v
 rtl/repair/wm_repair_chain.v
+rtl/repair/wm_fuse_port.v
+rtl/repair/wm_fuse_seg.v
+rtl/repair/wm_fuse_ctrl.v
 // collar
 rtl/collar/wm_spine.v
 rtl/collar/wm_secded_enc.v
