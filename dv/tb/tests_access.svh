@@ -538,7 +538,7 @@ task automatic test_reg_map(input integer path, input integer c);
     check_rw(path, c, REG_WEIGHT0 + n, weight_mask(n), WEIGHT_RESET & weight_mask(n), $sformatf("WEIGHT%0d", n));
   for (n = 0; n < PROG_WORDS; n = n + 1) check_rw(path, c, REG_PROG0 + n, 32'hF_FFFF, 32'h0, $sformatf("PROG%0d", n));
   for (n = 0; n < NC; n = n + 1) begin
-    check_rw(path, c, ctrl_word(n, CREG_CFG), 32'hFFFF, 32'h0, $sformatf("CFG%0d", n));
+    check_rw(path, c, ctrl_word(n, CREG_CFG), cfg_mask(n), 32'h0, $sformatf("CFG%0d", n));
     check_rw(path, c, ctrl_word(n, CREG_PAUSE), 32'hFFFF, PAUSE_RESET, $sformatf("PAUSE%0d", n));
     check_rw(path, c, ctrl_word(n, CREG_DIAG_START), 32'hFFFF, 32'h0, $sformatf("DIAG_START%0d", n));
     check_rw(path, c, ctrl_word(n, CREG_STOP_AT), 32'h7_FFFF, 32'h0, $sformatf("STOP_AT%0d", n));
@@ -550,23 +550,27 @@ task automatic test_reg_map(input integer path, input integer c);
   reg_write(path, c, REG_BUILD, 32'hFFFF_FFFF, 1'b1, "BUILD");
   reg_write(path, c, REG_STATUS, 32'hFFFF_FFFF, 1'b1, "STATUS");
   reg_write(path, c, REG_RUN_ERR, 32'hFFFF_FFFF, 1'b1, "RUN_ERR");
+  reg_write(path, c, REG_FUSE_STATUS, 32'hFFFF_FFFF, 1'b1, "FUSE_STATUS");
+  reg_write(path, c, REG_REPAIR_DATA0, 32'hFFFF_FFFF, 1'b1, "REPAIR_DATA0");
+  reg_write(path, c, REG_REPAIR_DATA1, 32'hFFFF_FFFF, 1'b1, "REPAIR_DATA1");
   for (n = 0; n < NUM_RESULT_REGS; n = n + 1) reg_write(path, c, REG_RESULT0 + n, 32'hFFFF_FFFF, 1'b1, "RESULT");
   for (n = 0; n < NC; n = n + 1) begin
     reg_write(path, c, ctrl_word(n, CREG_DIAG_HEAD), 32'hFFFF_FFFF, 1'b1, "DIAG_HEAD");
     reg_write(path, c, ctrl_word(n, CREG_DIAG_STATUS), 32'hFFFF_FFFF, 1'b1, "DIAG_STATUS");
     reg_write(path, c, ctrl_word(n, CREG_READOUT_DATA), 32'hFFFF_FFFF, 1'b1, "READOUT_DATA");
     reg_write(path, c, ctrl_word(n, CREG_CTRL_STATUS), 32'hFFFF_FFFF, 1'b1, "CTRL_STATUS");
+    reg_write(path, c, ctrl_word(n, CREG_REPAIR_STATUS), 32'hFFFF_FFFF, 1'b1, "REPAIR_STATUS");
     reg_write(path, c, ctrl_word(n, CREG_READOUT_CTRL), 32'h1FF, 1'b1, "READOUT_CTRL while not stopped");
   end
   reg_write(path, c, REG_IRQ_STATUS, 32'hFFFF_FFFF, 1'b0, "IRQ_STATUS");
 
   // Unmapped addresses
   note($sformatf("register map through %s: unmapped addresses", path_name(path)));
-  unmapped[0] = 10'h00A;
+  unmapped[0] = 10'h03A;
   unmapped[1] = 10'h00F;
   unmapped[2] = 10'h038;
   unmapped[3] = 10'h03F;
-  unmapped[4] = REG_CTRL0 + 10;
+  unmapped[4] = REG_CTRL0 + 11;
   unmapped[5] = REG_CTRL0 + 15;
   unmapped[6] = 10'h080;
   unmapped[7] = 10'h3FF;
@@ -601,6 +605,11 @@ task automatic check_reg_values(input integer path, input integer c);
   reg_expect(path, c, REG_RUN_CTRL, 32'h0, "RUN_CTRL");
   reg_expect(path, c, REG_STATUS, 32'h100, "STATUS");
   reg_expect(path, c, REG_RUN_ERR, 32'h0, "RUN_ERR");
+  reg_expect(path, c, REG_FUSE_CTRL, 32'h0, "FUSE_CTRL");
+  reg_expect(path, c, REG_FUSE_STATUS, 32'h0, "FUSE_STATUS");
+  reg_expect(path, c, REG_REPAIR_SEL, 32'h0, "REPAIR_SEL");
+  reg_expect(path, c, REG_REPAIR_DATA0, 32'h0, "REPAIR_DATA0");
+  reg_expect(path, c, REG_REPAIR_DATA1, 32'h0, "REPAIR_DATA1");
   reg_expect(path, c, REG_IRQ_STATUS, 32'h0, "IRQ_STATUS");
   reg_expect(path, c, REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE");
   reg_expect(path, c, REG_BUDGET, BUDGET_RESET, "BUDGET");
@@ -621,8 +630,14 @@ task automatic check_reg_values(input integer path, input integer c);
     reg_expect(path, c, ctrl_word(n, CREG_READOUT_CTRL), 32'h0, $sformatf("READOUT_CTRL%0d", n));
     reg_expect(path, c, ctrl_word(n, CREG_READOUT_DATA), 32'h0, $sformatf("READOUT_DATA%0d", n));
     reg_expect(path, c, ctrl_word(n, CREG_CTRL_STATUS), 32'h0, $sformatf("CTRL_STATUS%0d", n));
+    reg_expect(path, c, ctrl_word(n, CREG_REPAIR_STATUS), 32'h0, $sformatf("REPAIR_STATUS%0d", n));
   end
 endtask
+
+// CFG.REPAIR exists on clusters of a shape with spares
+function automatic [31:0] cfg_mask(input integer c);
+  cfg_mask = wm_shape_repairable(wm_cl_shape(CL_SHAPE, c)) ? 32'h1_FFFF : 32'hFFFF;
+endfunction
 
 task automatic test_reg_apb();
   logic [31:0] data;
