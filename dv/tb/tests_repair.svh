@@ -372,6 +372,8 @@ task automatic refuse_in_load();
   logic [31:0] data;
   logic [31:0] status;
   bit error;
+  integer pulses;
+  pulses = u_efuse.pulses;
   core_reset(4);
   bist_access(1'b1, REG_RUN_CTRL, 32'd1 << RUN_CTRL_START_BIT, data, error);
   check_eq("PSLVERR of a start during the power-on load", error, 1'b1);
@@ -387,7 +389,7 @@ task automatic refuse_in_load();
   bist_read(REG_STATUS, status);
   check_eq("STATUS.BUSY after the refused start", status[STATUS_BUSY_LSB+:4], 4'd0);
   check_eq("STATUS.FUSE_BUSY after the refused programming", status[STATUS_FUSE_BUSY_BIT], 1'b0);
-  check_eq("eFuse pulses after the refused programming", u_efuse.pulses, 0);
+  check_eq("eFuse pulses after the refused programming", u_efuse.pulses - pulses, 0);
 endtask
 
 // FUSE_CTRL and REPAIR_SEL while a plain run is active
