@@ -210,8 +210,14 @@ task automatic script_wait_idle();
     fail($sformatf("controllers still busy after %0d cycles", script_run_limit));
     for (int c = 0; c < NC; c = c + 1) begin
       bist_read(controller_register(c, CREG_CTRL_STATUS), data);
-      note($sformatf("controller %0d CTRL_STATUS 0x%08h, test_active 0x%0h", c, data, test_active));
+      note($sformatf("controller %0d CTRL_STATUS 0x%08h, test_active 0x%0h, last test access %0d cycles ago", c, data,
+                     test_active, cycle - last_access[c]));
     end
+
+    // End the hang so that the later steps still run
+    bist_write(REG_RUN_CTRL, 32'd1 << RUN_CTRL_ABORT_ALL_BIT);
+    scenario_wait_idle(4'hF, 20000, idle);
+    if (!idle) fail("controllers still busy 20000 cycles after ABORT_ALL");
   end
 endtask
 
@@ -366,6 +372,8 @@ task automatic refuse_in_load();
   logic [31:0] data;
   logic [31:0] status;
   bit error;
+  integer pulses;
+  pulses = u_efuse.pulses;
   core_reset(4);
   bist_access(1'b1, REG_RUN_CTRL, 32'd1 << RUN_CTRL_START_BIT, data, error);
   check_eq("PSLVERR of a start during the power-on load", error, 1'b1);
@@ -381,7 +389,7 @@ task automatic refuse_in_load();
   bist_read(REG_STATUS, status);
   check_eq("STATUS.BUSY after the refused start", status[STATUS_BUSY_LSB+:4], 4'd0);
   check_eq("STATUS.FUSE_BUSY after the refused programming", status[STATUS_FUSE_BUSY_BIT], 1'b0);
-  check_eq("eFuse pulses after the refused programming", u_efuse.pulses, 0);
+  check_eq("eFuse pulses after the refused programming", u_efuse.pulses - pulses, 0);
 endtask
 
 // FUSE_CTRL and REPAIR_SEL while a plain run is active
