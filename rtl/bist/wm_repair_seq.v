@@ -158,6 +158,7 @@ module wm_repair_seq (
   reg                  seq_done_q;
   reg                  seq_done_late_q;
   reg                  seq_report_q;
+  reg                  seq_run_start_q;
 
   wire [  GROUP_W-1:0] seq_group = seq_io_q[IO_IDX_W-1:IO_BIT_W];
   wire                 seq_in_sub = seq_state_q == SQ_SUB;
@@ -209,6 +210,7 @@ module wm_repair_seq (
       seq_done_q        <= 1'b0;
       seq_done_late_q   <= 1'b0;
       seq_report_q      <= 1'b0;
+      seq_run_start_q   <= 1'b0;
     end else begin
       seq_start_q      <= 1'b0;
       seq_bira_start_q <= 1'b0;
@@ -218,7 +220,11 @@ module wm_repair_seq (
       seq_report_q     <= seq_in_report;
       seq_done_late_q  <= seq_done_q;
 
-      if (run_start) seq_abort_q <= 1'b0;
+      // Clear from a registered copy of the start, which keeps the wide start net off these loads.
+      // A read of the status comes at least two cycles after the start anyway.
+      seq_run_start_q  <= run_start;
+
+      if (seq_run_start_q) seq_abort_q <= 1'b0;
       else if (seq_stop_req && (seq_go || seq_state_q != SQ_IDLE)) seq_abort_q <= 1'b1;
       else if (seq_go) seq_abort_q <= 1'b0;
 
@@ -561,7 +567,7 @@ module wm_repair_seq (
     seq_status_d[RSTAT_NEW_LSB+:MAX_SPARES]        = an_new_mask & {MAX_SPARES{seq_repaired}};
     seq_status_d[RSTAT_BAD_LSB+:MAX_SPARES]        = an_bad_mask & {MAX_SPARES{~seq_was_aborted}};
     seq_status_d[RSTAT_SUPERSEDED_LSB+:MAX_SPARES] = an_super_mask & {MAX_SPARES{seq_repaired}};
-    if (run_start) seq_status_d = {STATUS_W{1'b0}};
+    if (seq_run_start_q) seq_status_d = {STATUS_W{1'b0}};
   end
 
   wm_gated_reg #(
@@ -570,7 +576,7 @@ module wm_repair_seq (
   ) u_status (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (run_start | seq_in_report),
+      .en   (seq_run_start_q | seq_in_report),
       .d    (seq_status_d),
       .q    (seq_status_q)
   );
