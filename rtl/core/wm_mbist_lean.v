@@ -64,6 +64,7 @@ module wm_mbist_lean (
   `include "wm_opcodes.vh"
   `include "wm_regmap.vh"
   `include "wm_cluster.vh"
+  `include "wm_repair.vh"
 
   parameter integer NUM_CLUSTERS = 4;
   parameter [7:0] CL_SHAPE = 8'h90;
@@ -155,6 +156,10 @@ module wm_mbist_lean (
   wire [N128*T128_SPARE_ROWS*T128_ROW_W-1:0] m128_rr_addr_unused;
   wire [           N128*T128_SPARE_COLS-1:0] m128_cr_valid_unused;
   wire [  N128*T128_SPARE_COLS*IO_IDX_W-1:0] m128_cr_io_unused;
+  wire                                       efuse_rd_unused;
+  wire [                   FUSE_WADDR_W-1:0] efuse_addr_unused;
+  wire                                       efuse_pgm_unused;
+  wire [                     FUSE_BIT_W-1:0] efuse_bit_unused;
 
   // Core without APB and repair
   wm_mbist_core #(
@@ -192,6 +197,13 @@ module wm_mbist_lean (
       .apb_rs_err    (apb_rs_err_unused),
       .irq           (irq),
       .test_active   (test_active),
+      .efuse_rd      (efuse_rd_unused),
+      .efuse_addr    (efuse_addr_unused),
+      .efuse_rdata   ({FUSE_WORD_W{1'b0}}),
+      .efuse_ready   (1'b0),
+      .efuse_pgm     (efuse_pgm_unused),
+      .efuse_bit     (efuse_bit_unused),
+      .efuse_busy    (1'b0),
       .f72_me        (f72_me),
       .f72_we        (f72_we),
       .f72_addr      (f72_addr),

@@ -21,10 +21,20 @@ module wm_regmap (
     sched_aborted,
     sched_done_evt,
     sched_fail_evt,
+    sched_unrep_evt,
     sched_abort_evt,
     repair_ready,
     fuse_busy,
     cl_hold,
+    fuse_program,
+    rsel_go,
+    rsel_mem,
+    rsel_busy,
+    repair_data,
+    fstat_used,
+    fstat_flags,
+    fuse_done_evt,
+    fuse_err_evt,
     ps_we,
     ps_waddr,
     ps_wdata,
@@ -53,11 +63,13 @@ module wm_regmap (
     ctrl_state,
     ctrl_element,
     ctrl_wrapper_abort,
+    ctrl_repair_status,
     irq
 );
 
   parameter integer NC = 4;
   parameter integer NM = 48;
+  parameter [7:0] CL_SHAPE = 8'h90;
   parameter [19:0] CL_MEMS = 20'h84108;
   parameter integer FULL = 1;
 
@@ -65,6 +77,7 @@ module wm_regmap (
   `include "wm_opcodes.vh"
   `include "wm_regmap.vh"
   `include "wm_cluster.vh"
+  `include "wm_repair.vh"
 
   input clk;
   input rst_n;
@@ -90,10 +103,22 @@ module wm_regmap (
   input sched_aborted;
   input [NC-1:0] sched_done_evt;
   input sched_fail_evt;
+  input sched_unrep_evt;
   input sched_abort_evt;
   input repair_ready;
   input fuse_busy;
   input [NC-1:0] cl_hold;
+
+  // fuse controller
+  output fuse_program;
+  output rsel_go;
+  output [MEM_IDX_W-1:0] rsel_mem;
+  input rsel_busy;
+  input [2*REG_DATA_W-1:0] repair_data;
+  input [FUSE_USED_W-1:0] fstat_used;
+  input [FSTAT_FLAGS_W-1:0] fstat_flags;
+  input fuse_done_evt;
+  input fuse_err_evt;
 
   // program store
   output ps_we;
@@ -126,6 +151,7 @@ module wm_regmap (
   input [NC*CST_W-1:0] ctrl_state;
   input [NC*ELEM_IDX_W-1:0] ctrl_element;
   input [NC-1:0] ctrl_wrapper_abort;
+  input [NC*RSTAT_W-1:0] ctrl_repair_status;
 
   output irq;
 
@@ -138,7 +164,6 @@ module wm_regmap (
   localparam [31:0] BUILD_VALUE = (((FULL != 0) ? 32'd1 : 32'd0) << BUILD_FULL_BIT) |
       ((NM & 32'h7F) << BUILD_MEMS_LSB) | (NC & 32'h7);
   localparam [NUM_REQ-1:0] REQ_LIVE = (FULL != 0) ? {NUM_REQ{1'b1}} : {{(NUM_REQ - 1) {1'b1}}, 1'b0};
-  localparam integer CFG_STORED_W = CFG_BASE_W;
 
   integer                  i;
 
@@ -184,21 +209,29 @@ module wm_regmap (
   wire sel_weight_s = acc_in_glob_s & (acc_glob_s[5:3] == REG_WEIGHT0[5:3]);
   wire sel_result_s = acc_in_glob_s & (acc_glob_s[5:3] == REG_RESULT0[5:3]);
   wire sel_prog_s = acc_in_glob_s & acc_glob_s[5] & ~(acc_glob_s[4] & acc_glob_s[3]);
-  wire sel_ctrl_s = acc_in_ctrl_s & (acc_creg_s <= CREG_CTRL_STATUS);
+  wire sel_fuse_ctrl_s = (FULL != 0) & acc_in_glob_s & (acc_glob_s == REG_FUSE_CTRL[5:0]);
+  wire sel_fuse_status_s = (FULL != 0) & acc_in_glob_s & (acc_glob_s == REG_FUSE_STATUS[5:0]);
+  wire sel_repair_sel_s = (FULL != 0) & acc_in_glob_s & (acc_glob_s == REG_REPAIR_SEL[5:0]);
+  wire sel_repair_data_s = (FULL != 0) & acc_in_glob_s &
+      ((acc_glob_s == REG_REPAIR_DATA0[5:0]) | (acc_glob_s == REG_REPAIR_DATA1[5:0]));
+  wire sel_ctrl_s = acc_in_ctrl_s &
+      ((acc_creg_s <= CREG_CTRL_STATUS) | ((FULL != 0) & (acc_creg_s == CREG_REPAIR_STATUS)));
 
   wire acc_mapped_s = sel_id_s | sel_build_s | sel_run_ctrl_s | sel_status_s | sel_run_err_s |
       sel_irq_status_s | sel_irq_enable_s | sel_budget_s | sel_run_sel_s | sel_weight_s |
-      sel_result_s | sel_prog_s | sel_ctrl_s;
+      sel_result_s | sel_prog_s | sel_ctrl_s | sel_fuse_ctrl_s | sel_fuse_status_s |
+      sel_repair_sel_s | sel_repair_data_s;
 
   // Classify access type and protection
   wire creg_ro_s = (acc_creg_s == CREG_DIAG_HEAD) | (acc_creg_s == CREG_DIAG_MAP) |
       (acc_creg_s == CREG_DIAG_STATUS) | (acc_creg_s == CREG_READOUT_DATA) |
-      (acc_creg_s == CREG_CTRL_STATUS);
+      (acc_creg_s == CREG_CTRL_STATUS) | (acc_creg_s == CREG_REPAIR_STATUS);
   wire acc_ro_s = sel_id_s | sel_build_s | sel_status_s | sel_run_err_s | sel_result_s |
-      (sel_ctrl_s & creg_ro_s);
+      (sel_ctrl_s & creg_ro_s) | sel_fuse_status_s | sel_repair_data_s;
   wire prot_p_s = sel_budget_s | sel_run_sel_s | sel_weight_s;
   wire prot_b_s = sel_ctrl_s & (acc_creg_s <= CREG_STOP_AT);
   wire prot_r_s = sel_ctrl_s & (acc_creg_s == CREG_READOUT_CTRL);
+  wire prot_f_s = sel_fuse_ctrl_s | sel_repair_sel_s;
 
   wire [3:0] busy_all_s;
   wire [3:0] stopped_all_s;
@@ -212,6 +245,7 @@ module wm_regmap (
   assign sweep_all_s   = {{(4 - NC) {1'b0}}, ctrl_readout_busy};
 
   wire                 any_busy_s = |sched_busy;
+  wire                 fuse_locked_s = any_busy_s | fuse_busy | rsel_busy | ~repair_ready;
   wire                 ctrl_busy_s = busy_all_s[acc_ctrl_s];
   wire                 ctrl_stopped_s = stopped_all_s[acc_ctrl_s];
   wire                 ctrl_sweep_s = sweep_all_s[acc_ctrl_s];
@@ -233,7 +267,8 @@ module wm_regmap (
 
   wire wr_refused_s = acc_write_s & (acc_ro_s | (prot_p_s & any_busy_s) |
       (sel_prog_s & (|store_busy_s)) | (prot_b_s & ctrl_busy_s) |
-      (prot_r_s & (~ctrl_stopped_s | ctrl_sweep_s)) | start_refused_s);
+      (prot_r_s & (~ctrl_stopped_s | ctrl_sweep_s)) | (prot_f_s & fuse_locked_s) |
+      start_refused_s);
   assign rs_err = acc_valid_s & (~acc_mapped_s | wr_refused_s);
 
   // Enable writes per register from its own select and protection
@@ -286,8 +321,11 @@ module wm_regmap (
   assign overflow_any_s = ctrl_overflow_evt;
   assign irq_set_s = ({{(IRQ_W - 4) {1'b0}}, done_evt_all_s} << IRQ_DONE_LSB) |
       ({{(IRQ_W - 1) {1'b0}}, sched_fail_evt} << IRQ_FAIL_BIT) |
+      ({{(IRQ_W - 1) {1'b0}}, sched_unrep_evt} << IRQ_UNREPAIRABLE_BIT) |
       ({{(IRQ_W - 1) {1'b0}}, |overflow_any_s} << IRQ_OVERFLOW_BIT) |
-      ({{(IRQ_W - 1) {1'b0}}, sched_abort_evt} << IRQ_ABORT_BIT);
+      ({{(IRQ_W - 1) {1'b0}}, sched_abort_evt} << IRQ_ABORT_BIT) |
+      ({{(IRQ_W - 1) {1'b0}}, fuse_done_evt} << IRQ_FUSE_DONE_BIT) |
+      ({{(IRQ_W - 1) {1'b0}}, fuse_err_evt} << IRQ_FUSE_ERR_BIT);
 
   wire irq_clear_en_s = acc_write_s & sel_irq_status_s;
 
@@ -370,6 +408,24 @@ module wm_regmap (
   wire [NUM_RESULT_REGS*32-1:0] result_all_s;
   assign result_all_s = {{(NUM_RESULT_REGS * 32 - NM * RES_W) {1'b0}}, sched_result};
 
+  // Fuse programming and REPAIR_SEL reads
+  wire                   wr_fuse_s = acc_write_s & ~fuse_locked_s;
+  wire [RSEL_GO_BIT-1:0] repair_sel_s;
+
+  wm_regmap_field #(
+      .WIDTH(RSEL_GO_BIT)
+  ) u_repair_sel (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (wr_fuse_s & sel_repair_sel_s),
+      .d    (load_clear_s[RSEL_GO_BIT-1:0]),
+      .q    (repair_sel_s)
+  );
+
+  assign fuse_program = wr_fuse_s & sel_fuse_ctrl_s & acc_wdata_s[FUSE_CTRL_PROGRAM_BIT];
+  assign rsel_go      = wr_fuse_s & sel_repair_sel_s & acc_wdata_s[RSEL_GO_BIT];
+  assign rsel_mem     = acc_wdata_s[RSEL_MEM_LSB+:MEM_IDX_W];
+
   // Program store access
   assign ps_we        = acc_write_s & sel_prog_s & ~(|store_busy_s);
   assign ps_waddr     = acc_glob_s[PROG_ADDR_W-1:0];
@@ -385,6 +441,8 @@ module wm_regmap (
       if (c < NC) begin : g_built
         localparam integer FIRST = wm_cl_first(CL_MEMS, c);
         localparam integer MEMS = wm_cl_mems(CL_MEMS, c);
+        localparam integer REPAIRABLE = wm_shape_repairable(wm_cl_shape(CL_SHAPE, c));
+        localparam integer CFG_STORED_W = (FULL != 0 && REPAIRABLE != 0) ? CFG_W : CFG_BASE_W;
 
         wire acc_this_s = sel_ctrl_s & (acc_ctrl_s == c);
         wire wr_ctrl_s = acc_write_s & acc_this_s & ~sched_busy[c];
@@ -408,7 +466,7 @@ module wm_regmap (
             .q    (cfg_s[CFG_STORED_W-1:0])
         );
 
-        // Read CFG.REPAIR as 0
+        // Store CFG.REPAIR only where the cluster has spares, elsewhere it reads 0
         if (CFG_STORED_W < CFG_W) begin : g_cfg_pad
           assign cfg_s[CFG_W-1:CFG_STORED_W] = {(CFG_W - CFG_STORED_W) {1'b0}};
         end
@@ -507,6 +565,7 @@ module wm_regmap (
               rdata_s[CSTAT_BUSY_BIT]             = sched_busy[c];
               rdata_s[CSTAT_WRAPPER_ABORT_BIT]    = ctrl_wrapper_abort[c];
             end
+            CREG_REPAIR_STATUS: rdata_s[RSTAT_W-1:0] = ctrl_repair_status[c*RSTAT_W+:RSTAT_W];
             default: rdata_s = 32'd0;
           endcase
         end
@@ -523,6 +582,13 @@ module wm_regmap (
   wire [ 3:0] done_all_s = {{(4 - NC) {1'b0}}, sched_done};
 
   reg  [31:0] status_s;
+  reg  [31:0] fuse_status_s;
+
+  always @(*) begin
+    fuse_status_s                                   = 32'd0;
+    fuse_status_s[FSTAT_USED_LSB+:FUSE_USED_W]      = fstat_used;
+    fuse_status_s[FSTAT_NO_ROOM_BIT+:FSTAT_FLAGS_W] = fstat_flags;
+  end
 
   always @(*) begin
     status_s                          = 32'd0;
@@ -544,7 +610,11 @@ module wm_regmap (
         ({32{sel_run_sel_s}} & run_sel_all_s[acc_glob_s[0]*32+:32]) |
         ({32{sel_weight_s}} & weight_all_s[acc_glob_s[2:0]*32+:32]) |
         ({32{sel_result_s}} & result_all_s[acc_glob_s[2:0]*32+:32]) |
-        ({32{sel_prog_s}} & {{(32 - ELEM_W) {1'b0}}, ps_rdata});
+        ({32{sel_prog_s}} & {{(32 - ELEM_W) {1'b0}}, ps_rdata}) |
+        ({32{sel_fuse_status_s}} & fuse_status_s) |
+        ({32{sel_repair_sel_s}} & {{(31 - RSEL_GO_BIT) {1'b0}}, rsel_busy, repair_sel_s}) |
+        ({32{sel_repair_data_s}} & (acc_glob_s == REG_REPAIR_DATA1[5:0] ? repair_data[63:32] :
+         repair_data[31:0]));
   end
 
   // Return read data, zero after a write

@@ -94,6 +94,7 @@ localparam integer FSTAT_NO_ROOM_BIT = 16;
 localparam integer FSTAT_VERIFY_ERR_BIT = 17;
 localparam integer FSTAT_BAD_INDEX_BIT = 18;
 localparam integer FSTAT_SKIPPED_BIT = 19;
+localparam integer FSTAT_FLAGS_W = 4;
 
 // REPAIR_SEL and REPAIR_DATA fields
 localparam integer RSEL_MEM_LSB = 0;
@@ -110,6 +111,7 @@ localparam integer RSTAT_OUTCOME_LSB = 4;
 localparam integer RSTAT_NEW_LSB = 8;
 localparam integer RSTAT_BAD_LSB = 12;
 localparam integer RSTAT_SUPERSEDED_LSB = 16;
+localparam integer RSTAT_W = 20;
 
 // Result flag of a FAIL whose main pass captured no fail cell
 localparam integer RES_NOT_REPRODUCED_BIT = 3;

@@ -1,0 +1,614 @@
+// Repair phase sequencer
+
+module wm_repair_seq (
+    clk,
+    rst_n,
+    run_start,
+    seq_go,
+    seq_fail_map,
+    seq_stop_req,
+    seq_eng_start,
+    seq_eng_mask,
+    seq_eng_keep,
+    seq_eng_cmd_only,
+    seq_eng_skip_walk,
+    seq_eng_halt,
+    seq_iosel,
+    eng_done,
+    lag_fail,
+    lag_addr,
+    an_clear,
+    an_seg,
+    an_tmap_seg,
+    an_has_unused,
+    an_spare_pass,
+    an_cell_valid,
+    an_cell_row,
+    an_cell_io,
+    an_overflow,
+    an_empty,
+    an_bira_start,
+    an_bira_busy,
+    an_bira_done,
+    an_bira_ok,
+    an_new_seg,
+    an_new_mask,
+    an_bad_mask,
+    an_super_mask,
+    ch_req,
+    ch_write,
+    ch_mem,
+    ch_wdata,
+    ch_ack,
+    ch_rdata,
+    seq_busy,
+    seq_done,
+    seq_aborted,
+    seq_report,
+    seq_status
+);
+
+  parameter integer SHAPE = 0;
+  parameter integer NMEM = 1;
+  parameter integer AW = 11;
+
+  `include "wm_shapes.vh"
+  `include "wm_opcodes.vh"
+  `include "wm_regmap.vh"
+  `include "wm_repair.vh"
+
+  localparam integer DW = wm_shape_dw(SHAPE);
+  localparam integer GROUPS = wm_shape_groups(SHAPE);
+  localparam integer SEG_W = wm_seg_w(SHAPE);
+  localparam integer SPARE_ROWS = wm_shape_spare_rows(SHAPE);
+  localparam integer SPARE_COLS = wm_shape_spare_cols(SHAPE);
+  localparam integer IO_BIT_W = 3;
+  localparam integer GROUP_W = IO_IDX_W - IO_BIT_W;
+  localparam integer STATUS_W = RSTAT_SUPERSEDED_LSB + MAX_SPARES;
+  localparam integer LAST_MEM_INT = NMEM - 1;
+  localparam integer LAST_GROUP_INT = GROUPS - 1;
+  localparam integer LAST_IO_INT = DW - 1;
+  localparam [CMD_IDX_W-1:0] LAST_MEM = LAST_MEM_INT[CMD_IDX_W-1:0];
+  localparam [GROUP_W-1:0] LAST_GROUP = LAST_GROUP_INT[GROUP_W-1:0];
+  localparam [IO_IDX_W-1:0] LAST_IO = LAST_IO_INT[IO_IDX_W-1:0];
+
+  localparam integer STATE_W = 4;
+  localparam [STATE_W-1:0] SQ_IDLE = 4'd0;
+  localparam [STATE_W-1:0] SQ_NEXT = 4'd1;
+  localparam [STATE_W-1:0] SQ_ENABLE = 4'd2;
+  localparam [STATE_W-1:0] SQ_READ = 4'd3;
+  localparam [STATE_W-1:0] SQ_MAP = 4'd4;
+  localparam [STATE_W-1:0] SQ_WRITE = 4'd5;
+  localparam [STATE_W-1:0] SQ_SCAN = 4'd6;
+  localparam [STATE_W-1:0] SQ_SUB = 4'd7;
+  localparam [STATE_W-1:0] SQ_CHECK = 4'd8;
+  localparam [STATE_W-1:0] SQ_BIRA = 4'd9;
+  localparam [STATE_W-1:0] SQ_RELEASE = 4'd10;
+  localparam [STATE_W-1:0] SQ_REPORT = 4'd11;
+
+  localparam [1:0] WR_TMAP = 2'd0;
+  localparam [1:0] WR_RESTORE = 2'd1;
+  localparam [1:0] WR_TENTATIVE = 2'd2;
+  localparam [1:0] WR_COMMIT = 2'd3;
+
+  localparam [1:0] PH_GROUP = 2'd0;
+  localparam [1:0] PH_BIT = 2'd1;
+  localparam [1:0] PH_VERIFY = 2'd2;
+
+  // Ports
+  input clk;
+  input rst_n;
+  input run_start;
+  input seq_go;
+  input [NMEM-1:0] seq_fail_map;
+  input seq_stop_req;
+  output seq_eng_start;
+  output [NMEM-1:0] seq_eng_mask;
+  output seq_eng_keep;
+  output seq_eng_cmd_only;
+  output seq_eng_skip_walk;
+  output seq_eng_halt;
+  output [MAX_DW-1:0] seq_iosel;
+  input eng_done;
+  input lag_fail;
+  input [AW-1:0] lag_addr;
+  output an_clear;
+  output [SEG_MAX_W-1:0] an_seg;
+  input [SEG_MAX_W-1:0] an_tmap_seg;
+  input an_has_unused;
+  output an_spare_pass;
+  output an_cell_valid;
+  output [MAX_ROW_W-1:0] an_cell_row;
+  output [IO_IDX_W-1:0] an_cell_io;
+  input an_overflow;
+  input an_empty;
+  output an_bira_start;
+  input an_bira_busy;
+  input an_bira_done;
+  input an_bira_ok;
+  input [SEG_MAX_W-1:0] an_new_seg;
+  input [MAX_SPARES-1:0] an_new_mask;
+  input [MAX_SPARES-1:0] an_bad_mask;
+  input [MAX_SPARES-1:0] an_super_mask;
+  output ch_req;
+  output ch_write;
+  output [CMD_IDX_W-1:0] ch_mem;
+  output [SEG_MAX_W-1:0] ch_wdata;
+  input ch_ack;
+  input [SEG_MAX_W-1:0] ch_rdata;
+  output seq_busy;
+  output seq_done;
+  output seq_aborted;
+  output seq_report;
+  output [STATUS_W-1:0] seq_status;
+
+  reg  [  STATE_W-1:0] seq_state_q;
+  reg  [CMD_IDX_W-1:0] seq_mem_q;
+  reg  [ IO_IDX_W-1:0] seq_io_q;
+  reg  [          1:0] seq_phase_q;
+  reg  [          1:0] seq_kind_q;
+  reg                  seq_spare_q;
+  reg                  seq_dirty_q;
+  reg                  seq_abort_q;
+  reg  [OUTCOME_W-1:0] seq_outcome_q;
+  reg  [   GROUPS-1:0] seq_group_fail_q;
+  reg                  seq_verify_fail_q;
+  reg                  seq_start_q;
+  reg                  seq_bira_start_q;
+  reg                  seq_done_q;
+  reg                  seq_done_late_q;
+  reg                  seq_report_q;
+  reg                  seq_run_start_q;
+
+  wire [  GROUP_W-1:0] seq_group = seq_io_q[IO_IDX_W-1:IO_BIT_W];
+  wire                 seq_in_sub = seq_state_q == SQ_SUB;
+  wire                 seq_in_write = seq_state_q == SQ_WRITE;
+  wire                 seq_in_report = seq_state_q == SQ_REPORT;
+  wire                 seq_group_phase = seq_phase_q == PH_GROUP;
+  wire                 seq_bit_phase = seq_phase_q == PH_BIT;
+  wire                 seq_verify_phase = seq_phase_q == PH_VERIFY;
+  wire                 seq_stop = seq_abort_q | seq_stop_req;
+
+  // Widen the fail map and the address to their index ranges
+  reg  [ MAX_MEMS-1:0] seq_fail_ext;
+  reg  [   MAX_AW-1:0] seq_addr_ext;
+
+  always @(*) begin
+    seq_fail_ext           = {MAX_MEMS{1'b0}};
+    seq_fail_ext[NMEM-1:0] = seq_fail_map;
+    seq_addr_ext           = {MAX_AW{1'b0}};
+    seq_addr_ext[AW-1:0]   = lag_addr;
+  end
+
+  // Look up the group under test
+  reg     seq_group_failed;
+  integer group;
+
+  always @(*) begin
+    seq_group_failed = 1'b0;
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      if (seq_group == group[GROUP_W-1:0]) seq_group_failed = seq_group_fail_q[group];
+    end
+  end
+
+  // Step the repair of one memory
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_state_q       <= SQ_IDLE;
+      seq_mem_q         <= {CMD_IDX_W{1'b0}};
+      seq_io_q          <= {IO_IDX_W{1'b0}};
+      seq_phase_q       <= PH_GROUP;
+      seq_kind_q        <= WR_TMAP;
+      seq_spare_q       <= 1'b0;
+      seq_dirty_q       <= 1'b0;
+      seq_abort_q       <= 1'b0;
+      seq_outcome_q     <= OUTCOME_NONE;
+      seq_group_fail_q  <= {GROUPS{1'b0}};
+      seq_verify_fail_q <= 1'b0;
+      seq_start_q       <= 1'b0;
+      seq_bira_start_q  <= 1'b0;
+      seq_done_q        <= 1'b0;
+      seq_done_late_q   <= 1'b0;
+      seq_report_q      <= 1'b0;
+      seq_run_start_q   <= 1'b0;
+    end else begin
+      seq_start_q      <= 1'b0;
+      seq_bira_start_q <= 1'b0;
+      seq_done_q       <= 1'b0;
+
+      // report after the status register has taken the outcome, and end the phase after that
+      seq_report_q     <= seq_in_report;
+      seq_done_late_q  <= seq_done_q;
+
+      // Clear from a registered copy of the start, which keeps the wide start net off these loads.
+      // A read of the status comes at least two cycles after the start anyway.
+      seq_run_start_q  <= run_start;
+
+      if (seq_run_start_q) seq_abort_q <= 1'b0;
+      else if (seq_stop_req && (seq_go || seq_state_q != SQ_IDLE)) seq_abort_q <= 1'b1;
+      else if (seq_go) seq_abort_q <= 1'b0;
+
+      // collect fails of the running sub-run
+      if (seq_in_sub && seq_group_phase && lag_fail) begin
+        seq_group_fail_q <= seq_group_fail_q | ({{(GROUPS - 1) {1'b0}}, 1'b1} << seq_group);
+      end
+      if (seq_in_sub && seq_verify_phase && lag_fail) seq_verify_fail_q <= 1'b1;
+
+      // track test mappings and tentative spares in the segment
+      if (seq_in_write && ch_ack) seq_dirty_q <= seq_kind_q != WR_RESTORE;
+
+      case (seq_state_q)
+        SQ_IDLE: begin
+          if (seq_go) begin
+            seq_state_q <= SQ_NEXT;
+            seq_mem_q   <= {CMD_IDX_W{1'b0}};
+          end
+        end
+
+        // pick the next failing memory in ascending order
+        SQ_NEXT: begin
+          if (seq_stop) begin
+            seq_state_q <= SQ_IDLE;
+            seq_done_q  <= 1'b1;
+          end else if (seq_fail_ext[seq_mem_q]) begin
+            seq_state_q   <= SQ_ENABLE;
+            seq_start_q   <= 1'b1;
+            seq_outcome_q <= OUTCOME_NONE;
+            seq_dirty_q   <= 1'b0;
+            seq_spare_q   <= 1'b0;
+          end else if (seq_mem_q == LAST_MEM) begin
+            seq_state_q <= SQ_IDLE;
+            seq_done_q  <= 1'b1;
+          end else begin
+            seq_mem_q <= seq_mem_q + 1'b1;
+          end
+        end
+
+        // isolate the memory, then read its segment
+        SQ_ENABLE: begin
+          if (eng_done) begin
+            if (seq_stop) begin
+              seq_state_q   <= SQ_RELEASE;
+              seq_start_q   <= 1'b1;
+              seq_outcome_q <= OUTCOME_ABORTED;
+            end else begin
+              seq_state_q <= SQ_READ;
+            end
+          end
+        end
+
+        SQ_READ: begin
+          if (ch_ack) begin
+            if (seq_stop) begin
+              seq_state_q   <= SQ_RELEASE;
+              seq_start_q   <= 1'b1;
+              seq_outcome_q <= OUTCOME_ABORTED;
+            end else begin
+              seq_state_q <= SQ_MAP;
+            end
+          end
+        end
+
+        // test-map the unused spares, or go straight to the main pass
+        SQ_MAP: begin
+          seq_phase_q      <= PH_GROUP;
+          seq_io_q         <= {IO_IDX_W{1'b0}};
+          seq_group_fail_q <= {GROUPS{1'b0}};
+          if (seq_stop) begin
+            seq_state_q   <= SQ_RELEASE;
+            seq_start_q   <= 1'b1;
+            seq_outcome_q <= OUTCOME_ABORTED;
+          end else if (an_has_unused) begin
+            seq_state_q <= SQ_WRITE;
+            seq_kind_q  <= WR_TMAP;
+          end else begin
+            seq_state_q <= SQ_SCAN;
+          end
+        end
+
+        // write a segment and hold the request until the chain answers
+        SQ_WRITE: begin
+          if (ch_ack) begin
+            if (seq_stop && seq_kind_q != WR_RESTORE) begin
+              seq_state_q <= SQ_SCAN;
+            end else if (seq_stop || seq_kind_q == WR_COMMIT) begin
+              seq_state_q <= SQ_RELEASE;
+              seq_start_q <= 1'b1;
+              if (seq_stop) seq_outcome_q <= OUTCOME_ABORTED;
+            end else begin
+              case (seq_kind_q)
+                WR_TMAP: begin
+                  seq_state_q <= SQ_SCAN;
+                  seq_spare_q <= 1'b1;
+                end
+                WR_RESTORE: begin
+                  seq_spare_q      <= 1'b0;
+                  seq_phase_q      <= PH_GROUP;
+                  seq_io_q         <= {IO_IDX_W{1'b0}};
+                  seq_group_fail_q <= {GROUPS{1'b0}};
+                  if (seq_outcome_q != OUTCOME_NONE) begin
+                    seq_state_q <= SQ_RELEASE;
+                    seq_start_q <= 1'b1;
+                  end else begin
+                    seq_state_q <= SQ_SCAN;
+                  end
+                end
+                default: begin
+                  seq_state_q       <= SQ_SUB;
+                  seq_start_q       <= 1'b1;
+                  seq_phase_q       <= PH_VERIFY;
+                  seq_verify_fail_q <= 1'b0;
+                end
+              endcase
+            end
+          end
+        end
+
+        // choose the next sub-run of a pass
+        SQ_SCAN: begin
+          if (seq_stop) begin
+            seq_outcome_q <= OUTCOME_ABORTED;
+            if (seq_dirty_q) begin
+              seq_state_q <= SQ_WRITE;
+              seq_kind_q  <= WR_RESTORE;
+            end else begin
+              seq_state_q <= SQ_RELEASE;
+              seq_start_q <= 1'b1;
+            end
+          end else if (an_overflow && !seq_spare_q) begin
+            seq_state_q <= SQ_CHECK;
+          end else if (seq_group_phase || seq_group_failed) begin
+            seq_state_q <= SQ_SUB;
+            seq_start_q <= 1'b1;
+          end else if (seq_group != LAST_GROUP) begin
+            seq_io_q <= {seq_group + 1'b1, {IO_BIT_W{1'b0}}};
+          end else if (seq_spare_q) begin
+            seq_state_q <= SQ_WRITE;
+            seq_kind_q  <= WR_RESTORE;
+          end else begin
+            seq_state_q <= SQ_CHECK;
+          end
+        end
+
+        // wait for the sub-run and step the compare mask
+        SQ_SUB: begin
+          if (eng_done) begin
+            if (seq_stop) begin
+              seq_outcome_q <= OUTCOME_ABORTED;
+              if (seq_dirty_q) begin
+                seq_state_q <= SQ_WRITE;
+                seq_kind_q  <= WR_RESTORE;
+              end else begin
+                seq_state_q <= SQ_RELEASE;
+                seq_start_q <= 1'b1;
+              end
+            end else if (seq_verify_phase) begin
+              seq_state_q <= SQ_WRITE;
+              if (seq_verify_fail_q) begin
+                seq_kind_q    <= WR_RESTORE;
+                seq_outcome_q <= OUTCOME_VERIFY_FAIL;
+              end else begin
+                seq_kind_q    <= WR_COMMIT;
+                seq_outcome_q <= OUTCOME_REPAIRED;
+              end
+            end else if (seq_group_phase) begin
+              seq_state_q <= SQ_SCAN;
+              if (seq_group == LAST_GROUP) begin
+                seq_phase_q <= PH_BIT;
+                seq_io_q    <= {IO_IDX_W{1'b0}};
+              end else begin
+                seq_io_q <= {seq_group + 1'b1, {IO_BIT_W{1'b0}}};
+              end
+            end else if (seq_io_q != LAST_IO) begin
+              seq_state_q <= SQ_SCAN;
+              seq_io_q    <= seq_io_q + 1'b1;
+            end else if (seq_spare_q) begin
+              seq_state_q <= SQ_WRITE;
+              seq_kind_q  <= WR_RESTORE;
+            end else begin
+              seq_state_q <= SQ_CHECK;
+            end
+          end
+        end
+
+        // end on overflow or an empty map, else analyse
+        // The analysis start is registered, which keeps it four cycles clear of the last cell
+        // even when the last I/O sub-run leads straight here.
+        SQ_CHECK: begin
+          if (seq_stop || an_overflow || an_empty) begin
+            seq_state_q <= SQ_RELEASE;
+            seq_start_q <= 1'b1;
+            if (seq_stop) seq_outcome_q <= OUTCOME_ABORTED;
+            else if (an_overflow) seq_outcome_q <= OUTCOME_OVERFLOW;
+            else seq_outcome_q <= OUTCOME_NOT_REPRODUCED;
+          end else begin
+            seq_state_q      <= SQ_BIRA;
+            seq_bira_start_q <= 1'b1;
+          end
+        end
+
+        SQ_BIRA: begin
+          if (seq_stop) begin
+            seq_state_q   <= SQ_RELEASE;
+            seq_start_q   <= 1'b1;
+            seq_outcome_q <= OUTCOME_ABORTED;
+          end else if (an_bira_done) begin
+            if (an_bira_ok) begin
+              seq_state_q <= SQ_WRITE;
+              seq_kind_q  <= WR_TENTATIVE;
+            end else begin
+              seq_state_q   <= SQ_RELEASE;
+              seq_start_q   <= 1'b1;
+              seq_outcome_q <= OUTCOME_NO_COVER;
+            end
+          end
+        end
+
+        // leave isolation and report the outcome
+        SQ_RELEASE: begin
+          if (eng_done) seq_state_q <= SQ_REPORT;
+        end
+
+        SQ_REPORT: begin
+          if (seq_stop || seq_mem_q == LAST_MEM) begin
+            seq_state_q <= SQ_IDLE;
+            seq_done_q  <= 1'b1;
+          end else begin
+            seq_state_q <= SQ_NEXT;
+            seq_mem_q   <= seq_mem_q + 1'b1;
+          end
+        end
+
+        default: seq_state_q <= SQ_IDLE;
+      endcase
+    end
+  end
+
+  // Keep the segment as read for every restore
+  wire [SEG_W-1:0] seq_orig_q;
+
+  wm_gated_reg #(
+      .WIDTH    (SEG_W),
+      .HAS_RESET(0)
+  ) u_orig (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   ((seq_state_q == SQ_READ) & ch_ack),
+      .d    (ch_rdata[SEG_W-1:0]),
+      .q    (seq_orig_q)
+  );
+
+  reg [SEG_MAX_W-1:0] seq_orig_ext;
+
+  always @(*) begin
+    seq_orig_ext            = {SEG_MAX_W{1'b0}};
+    seq_orig_ext[SEG_W-1:0] = seq_orig_q;
+  end
+
+  // Prove the new spares on commit
+  function [SEG_MAX_W-1:0] flag_bit;
+    input integer spare_index;
+    input integer flag;
+    integer lsb;
+    begin
+      if (spare_index < MAX_SPARE_ROWS) lsb = wm_seg_row_lsb(SHAPE, spare_index);
+      else lsb = wm_seg_col_lsb(SHAPE, spare_index - MAX_SPARE_ROWS);
+      flag_bit = {{(SEG_MAX_W - 1) {1'b0}}, 1'b1} << (lsb + flag);
+    end
+  endfunction
+
+  reg     [SEG_MAX_W-1:0] seq_commit_seg;
+  integer                 spare;
+
+  always @(*) begin
+    seq_commit_seg = an_new_seg;
+    for (spare = 0; spare < MAX_SPARES; spare = spare + 1) begin
+      if ((spare < MAX_SPARE_ROWS) ? (spare < SPARE_ROWS) : (spare - MAX_SPARE_ROWS < SPARE_COLS)) begin
+        seq_commit_seg = (seq_commit_seg |
+                          ({SEG_MAX_W{an_new_mask[spare]}} & flag_bit(spare, SPF_PENDING)))
+            & ~({SEG_MAX_W{an_new_mask[spare]}} & flag_bit(spare, SPF_TEST));
+      end
+    end
+  end
+
+  // Choose the written segment
+  reg [SEG_MAX_W-1:0] seq_wdata;
+
+  always @(*) begin
+    case (seq_kind_q)
+      WR_TMAP:      seq_wdata = an_tmap_seg;
+      WR_TENTATIVE: seq_wdata = an_new_seg;
+      WR_COMMIT:    seq_wdata = seq_commit_seg;
+      default:      seq_wdata = seq_orig_ext;
+    endcase
+  end
+
+  // Select the memory under repair
+  reg     [NMEM-1:0] seq_mask;
+  integer            mem;
+
+  always @(*) begin
+    for (mem = 0; mem < NMEM; mem = mem + 1) seq_mask[mem] = seq_mem_q == mem[CMD_IDX_W-1:0];
+  end
+
+  // Decode the compare mask, all ones outside group and I/O sub-runs
+  // The mask changes only while the engine is idle between sub-runs, so its path to the collar
+  // compares can carry a multicycle exception.
+  localparam integer GROUP_MAX = MAX_DW / IO_GROUP_W;
+
+  wire                     seq_open = ~seq_in_sub | seq_verify_phase;
+  reg     [ GROUP_MAX-1:0] seq_group_open;
+  reg     [IO_GROUP_W-1:0] seq_bit_open;
+  reg     [    MAX_DW-1:0] seq_compare_mask;
+  integer                  io;
+
+  always @(*) begin
+    for (io = 0; io < GROUP_MAX; io = io + 1) begin
+      seq_group_open[io] = seq_open | (io >= GROUPS) | (seq_group == io[GROUP_W-1:0]);
+    end
+    for (io = 0; io < IO_GROUP_W; io = io + 1) begin
+      seq_bit_open[io] = seq_open | seq_group_phase | (seq_io_q[IO_BIT_W-1:0] == io[IO_BIT_W-1:0]);
+    end
+    for (io = 0; io < MAX_DW; io = io + 1) begin
+      seq_compare_mask[io] = seq_group_open[io/IO_GROUP_W] & seq_bit_open[io%IO_GROUP_W];
+    end
+  end
+
+  // Record the outcome of each memory
+  wire [STATUS_W-1:0] seq_status_q;
+  reg  [STATUS_W-1:0] seq_status_d;
+  wire                seq_repaired = seq_outcome_q == OUTCOME_REPAIRED;
+  wire                seq_was_aborted = seq_outcome_q == OUTCOME_ABORTED;
+
+  always @(*) begin
+    seq_status_d                                   = {STATUS_W{1'b0}};
+    seq_status_d[RSTAT_MEM_LSB+:CMD_IDX_W]         = seq_mem_q;
+    seq_status_d[RSTAT_OUTCOME_LSB+:OUTCOME_W]     = seq_outcome_q;
+    seq_status_d[RSTAT_NEW_LSB+:MAX_SPARES]        = an_new_mask & {MAX_SPARES{seq_repaired}};
+    seq_status_d[RSTAT_BAD_LSB+:MAX_SPARES]        = an_bad_mask & {MAX_SPARES{~seq_was_aborted}};
+    seq_status_d[RSTAT_SUPERSEDED_LSB+:MAX_SPARES] = an_super_mask & {MAX_SPARES{seq_repaired}};
+    if (seq_run_start_q) seq_status_d = {STATUS_W{1'b0}};
+  end
+
+  wm_gated_reg #(
+      .WIDTH    (STATUS_W),
+      .HAS_RESET(1)
+  ) u_status (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (seq_run_start_q | seq_in_report),
+      .d    (seq_status_d),
+      .q    (seq_status_q)
+  );
+
+  wire seq_unused = an_bira_busy;
+
+  // Drive the engine, the analysis unit and the chain
+  assign seq_eng_start     = seq_start_q;
+  assign seq_eng_mask      = seq_mask;
+  assign seq_eng_keep      = (seq_state_q == SQ_ENABLE) | seq_in_sub;
+  assign seq_eng_cmd_only  = (seq_state_q == SQ_ENABLE) | (seq_state_q == SQ_RELEASE);
+  assign seq_eng_skip_walk = seq_in_sub | (seq_state_q == SQ_RELEASE);
+  assign seq_eng_halt      = seq_abort_q | (seq_in_sub & an_overflow & ~seq_spare_q);
+  assign seq_iosel         = seq_compare_mask;
+
+  assign an_clear          = (seq_state_q == SQ_READ) & ch_ack;
+  assign an_seg            = ch_rdata;
+  assign an_spare_pass     = seq_spare_q;
+  assign an_cell_valid     = seq_in_sub & seq_bit_phase & lag_fail;
+  assign an_cell_row       = wm_shape_phys_row(SHAPE, seq_addr_ext);
+  assign an_cell_io        = seq_io_q;
+  assign an_bira_start     = seq_bira_start_q;
+
+  assign ch_req            = (seq_state_q == SQ_READ) | seq_in_write;
+  assign ch_write          = seq_in_write;
+  assign ch_mem            = seq_mem_q;
+  assign ch_wdata          = seq_wdata;
+
+  assign seq_busy          = seq_state_q != SQ_IDLE;
+  assign seq_done          = seq_done_late_q;
+  assign seq_aborted       = seq_abort_q;
+  assign seq_report        = seq_report_q;
+  assign seq_status        = seq_status_q;
+
+endmodule
