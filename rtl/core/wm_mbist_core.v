@@ -759,8 +759,11 @@ module wm_mbist_core (
           end
 
           // Include every segment in the power-on load, when func_rst_n holds every user
+          // A fuse access isolates its memory through the collar in the same cycle, so its own
+          // isolation request stands for test_active and keeps the collars' wide net off the
+          // path.
           assign ch_iso = own_ctrl_q ? test_active[FIRST+:NMEM] :
-              ({NMEM{fuse_load}} | (test_active[FIRST+:NMEM] & fuse_iso[FIRST+:NMEM]));
+              ({NMEM{fuse_load}} | fuse_iso[FIRST+:NMEM]);
           assign ch_req = own_ctrl_q ? ctrl_ch_req : fc_ch_req[c];
 
           wm_repair_chain #(

@@ -65,6 +65,7 @@ module wm_repair_chain (
   reg                   rot_write_q;
   reg                   rot_window_hit_q;
   reg                   rot_clear_q;
+  reg                   rot_iso_q;
   reg  [      NMEM-1:0] rot_inc_q;
   wire [  MAX_MEMS-1:0] rot_target;
   wire                  rot_start;
@@ -90,7 +91,9 @@ module wm_repair_chain (
   endgenerate
 
   // Start once the target memory is isolated
-  assign rot_start  = ch_req && rot_state_q == ROT_IDLE && !rot_ack_q && iso_pad[ch_mem];
+  // The isolation is registered first, because test_active is a net of hundreds of loads in
+  // the collars. A request is never started from the isolation of the request before it.
+  assign rot_start  = ch_req && rot_state_q == ROT_IDLE && !rot_ack_q && rot_iso_q;
 
   assign rot_target = {{(MAX_MEMS - 1) {1'b0}}, 1'b1} << ch_mem;
 
@@ -110,7 +113,9 @@ module wm_repair_chain (
       rot_window_hit_q <= 1'b0;
       rot_inc_q        <= {NMEM{1'b1}};
       rot_clear_q      <= 1'b1;
+      rot_iso_q        <= 1'b0;
     end else begin
+      rot_iso_q <= ch_req && !rot_ack_q && iso_pad[ch_mem];
       rot_ack_q <= rot_state_q == ROT_CLOSE && !rot_clear_q;
       if (rot_shift) rot_window_hit_q <= rot_state_q == ROT_WALK && rot_cursor_q == rot_mem_q;
 
