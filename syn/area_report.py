@@ -15,7 +15,7 @@ ALLOWANCES = [
     ("16 SECDED encoder and decoder pairs", 1350,
      ["wm_secded_enc", "wm_secded_dec"]),
     ("32 fail CAMs with extraction", 1700, []),
-    ("repair chains", 330, []),
+    ("repair chains", 330, ["wm_repair_chain"]),
     ("spines and return lines", 150, ["wm_spine"]),
     ("4 controllers with FIFO and fetch, program store", 800,
      ["wm_ctrl", "wm_prog_store"]),
@@ -23,7 +23,7 @@ ALLOWANCES = [
     ("TAP, 1500 network, wrappers, WBR, INTEST", 300,
      ["wm_tap", "wm_wsp_net", "wm_wrapper"]),
     ("register map, APB, scheduler, fuse controller", 250,
-     ["wm_apb", "wm_reg_xing", "wm_regmap", "wm_sched"]),
+     ["wm_apb", "wm_reg_xing", "wm_regmap", "wm_sched", "wm_fuse_ctrl"]),
 ]
 
 UNITS = [unit for _, _, units in ALLOWANCES for unit in units]
