@@ -93,10 +93,12 @@ task automatic wait_repair_ready(input integer limit);
   logic [31:0] data;
   longint start;
   bit ready;
+  bit error;
   start = cycle;
   ready = 1'b0;
   while (!ready && cycle - start < limit) begin
-    bist_read(REG_STATUS, data);
+    apb_read({REG_STATUS, 2'b00}, data, error);
+    if (error) fail("APB read of STATUS answered with PSLVERR");
     ready = data[STATUS_REPAIR_READY_BIT];
     if (!ready && func_rst_n === 1'b1 && cycle - func_release_cycle > STATUS_READ_LAG)
       fail($sformatf("func_rst_n released %0d cycles before STATUS.REPAIR_READY", cycle - func_release_cycle));
