@@ -322,7 +322,7 @@ endtask
 task automatic check_bound(input integer g, input integer runs, input longint bound);
   if (repair_window[g] < 0) fail($sformatf("no repair phase seen on memory %0d", g));
   else begin
-    $display("FIGURE repair phase %s memory %0d (%s): %0d cycles, bound %0d for %0d runs", test_name, g,
+    $display("FIGURE repair phase of memory %0d (%s): %0d cycles, bound %0d for %0d runs", g,
              shape_name(mem_shape(g)), repair_window[g], bound, runs);
     if (repair_window[g] > bound) fail($sformatf("repair phase of memory %0d took %0d cycles, bound %0d", g, repair_window[g], bound));
   end
