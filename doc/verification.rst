@@ -134,8 +134,8 @@ Cover points
        mid-programming, no room, a bit that fails to blow, bad-parity, torn and
        impossible records at power-on, refused requests during the power-on
        load, a run and a programming, functional traffic beside a programming,
-       ``trst_n`` and WRSTN during a programming, ``rst_n`` during the power-on
-       load
+       ``trst_n`` and WRSTN during a programming, ``rst_n`` and ``trst_n``
+       during the power-on load
    * - targets
      - test time on every shape, repair time of every repair script,
        detection of the strongest algorithm per shape
@@ -190,6 +190,7 @@ Not yet covered
 
 * Repair through the TAP or a WSP register path, and a wrapper hold during a
   repair phase.
+* WRSTN during the power-on load, and any reset during a REPAIR_SEL read.
 * A verify rerun that fails (outcome 4), which needs a fault that the main
   pass misses and the verify rerun finds.
 * Fuse programming of a full default build, and a record that ends past bit

@@ -251,7 +251,7 @@ def script_text(script):
         elif kind == "stuck_fuse":
             state.stuck_fuses.add(step[1])
             lines.append("stuck_fuse %d" % step[1])
-        elif kind in ("reset", "reset_in_load", "refuse_in_load"):
+        elif kind in ("reset", "reset_in_load", "refuse_in_load", "trst_in_load"):
             reset_state(state)
             lines.append(kind)
             lines.append("fuse %d %d %d %d %d" % state.fuse_status)
@@ -466,11 +466,12 @@ def script_list():
 
     # Resets of one domain during a programming and during the power-on load
     scripts.append(Script(
-        "fuse_reset_domains", "trst_n and WRSTN during a programming, rst_n again during the "
+        "fuse_reset_domains", "trst_n and WRSTN during a programming, rst_n and trst_n during the "
         "power-on load", "reduced", {1: {0: [cell(S72, 333, 0, 50, 0)],
                                          1: [cell(T128, 100, 1, 120, 1)]}},
         setup((0, 1)) + [("run", [0], 1), ("program_under", ["trst"]), ("run", [1], 1),
-                         ("program_under", ["wrstn"]), ("reset_in_load",), ("run", [0, 1], 0)]))
+                         ("program_under", ["wrstn"]), ("reset_in_load",), ("trst_in_load",),
+                         ("run", [0, 1], 0)]))
     return scripts
 
 

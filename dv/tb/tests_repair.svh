@@ -369,6 +369,23 @@ task automatic reset_in_load();
   wait_repair_ready(5000);
 endtask
 
+// trst_n once the power-on load has read eight words, then IDCODE through the TAP
+task automatic trst_in_load();
+  logic [JTAG_MAX-1:0] out;
+  integer target;
+  longint start;
+  core_reset(4);
+  target = u_efuse.reads + 8;
+  start = cycle;
+  while (u_efuse.reads < target && cycle - start < 2000) @(posedge clk);
+  if (u_efuse.reads < target) fail("power-on load read fewer than eight eFuse words");
+  tap_reset();
+  jtag_reset_tms();
+  jtag_dr(32, '0, out);
+  check_eq("IDCODE after trst_n during the power-on load", out[31:0], IDCODE);
+  wait_repair_ready(5000);
+endtask
+
 // Start, FUSE_CTRL and REPAIR_SEL while the power-on load runs
 task automatic refuse_in_load();
   logic [31:0] data;
@@ -621,6 +638,10 @@ task automatic script_step(input string line);
     "refuse_in_load": begin
       note("requests refused during the power-on load");
       refuse_in_load();
+    end
+    "trst_in_load": begin
+      note("trst_n during the power-on load");
+      trst_in_load();
     end
     "reset_in_load": begin
       note("rst_n again during the power-on load");
