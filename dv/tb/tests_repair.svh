@@ -93,10 +93,12 @@ task automatic wait_repair_ready(input integer limit);
   logic [31:0] data;
   longint start;
   bit ready;
+  bit error;
   start = cycle;
   ready = 1'b0;
   while (!ready && cycle - start < limit) begin
-    bist_read(REG_STATUS, data);
+    apb_read({REG_STATUS, 2'b00}, data, error);
+    if (error) fail("APB read of STATUS answered with PSLVERR");
     ready = data[STATUS_REPAIR_READY_BIT];
     if (!ready && func_rst_n === 1'b1 && cycle - func_release_cycle > STATUS_READ_LAG)
       fail($sformatf("func_rst_n released %0d cycles before STATUS.REPAIR_READY", cycle - func_release_cycle));
@@ -320,7 +322,7 @@ endtask
 task automatic check_bound(input integer g, input integer runs, input longint bound);
   if (repair_window[g] < 0) fail($sformatf("no repair phase seen on memory %0d", g));
   else begin
-    $display("FIGURE repair phase %s memory %0d (%s): %0d cycles, bound %0d for %0d runs", test_name, g,
+    $display("FIGURE repair phase of memory %0d (%s): %0d cycles, bound %0d for %0d runs", g,
              shape_name(mem_shape(g)), repair_window[g], bound, runs);
     if (repair_window[g] > bound) fail($sformatf("repair phase of memory %0d took %0d cycles, bound %0d", g, repair_window[g], bound));
   end
@@ -364,6 +366,23 @@ task automatic reset_in_load();
   rst_n = 1'b1;
   bist_read(REG_ID, data);
   check_eq("ID read in the first cycle after rst_n", data, REG_ID_VALUE);
+  wait_repair_ready(5000);
+endtask
+
+// trst_n once the power-on load has read eight words, then IDCODE through the TAP
+task automatic trst_in_load();
+  logic [JTAG_MAX-1:0] out;
+  integer target;
+  longint start;
+  core_reset(4);
+  target = u_efuse.reads + 8;
+  start = cycle;
+  while (u_efuse.reads < target && cycle - start < 2000) @(posedge clk);
+  if (u_efuse.reads < target) fail("power-on load read fewer than eight eFuse words");
+  tap_reset();
+  jtag_reset_tms();
+  jtag_dr(32, '0, out);
+  check_eq("IDCODE after trst_n during the power-on load", out[31:0], IDCODE);
   wait_repair_ready(5000);
 endtask
 
@@ -619,6 +638,10 @@ task automatic script_step(input string line);
     "refuse_in_load": begin
       note("requests refused during the power-on load");
       refuse_in_load();
+    end
+    "trst_in_load": begin
+      note("trst_n during the power-on load");
+      trst_in_load();
     end
     "reset_in_load": begin
       note("rst_n again during the power-on load");
