@@ -1143,7 +1143,8 @@ module wm_mbist_core (
       .NC      (NC),
       .NM      (NM),
       .CL_SHAPE(CL_SHAPE),
-      .CL_MEMS (CL_MEMS)
+      .CL_MEMS (CL_MEMS),
+      .FULL    (FULL)
   ) u_sched (
       .clk             (clk),
       .rst_n           (srst_n),

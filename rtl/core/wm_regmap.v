@@ -412,15 +412,21 @@ module wm_regmap (
   wire                   wr_fuse_s = acc_write_s & ~fuse_locked_s;
   wire [RSEL_GO_BIT-1:0] repair_sel_s;
 
-  wm_regmap_field #(
-      .WIDTH(RSEL_GO_BIT)
-  ) u_repair_sel (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (wr_fuse_s & sel_repair_sel_s),
-      .d    (load_clear_s[RSEL_GO_BIT-1:0]),
-      .q    (repair_sel_s)
-  );
+  generate
+    if (FULL != 0) begin : g_repair_sel
+      wm_regmap_field #(
+          .WIDTH(RSEL_GO_BIT)
+      ) u_repair_sel (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (wr_fuse_s & sel_repair_sel_s),
+          .d    (load_clear_s[RSEL_GO_BIT-1:0]),
+          .q    (repair_sel_s)
+      );
+    end else begin : g_no_repair_sel
+      assign repair_sel_s = {RSEL_GO_BIT{1'b0}};
+    end
+  endgenerate
 
   assign fuse_program = wr_fuse_s & sel_fuse_ctrl_s & acc_wdata_s[FUSE_CTRL_PROGRAM_BIT];
   assign rsel_go      = wr_fuse_s & sel_repair_sel_s & acc_wdata_s[RSEL_GO_BIT];

@@ -34,6 +34,7 @@ module wm_sched (
   parameter integer NM = 48;
   parameter [7:0] CL_SHAPE = 8'h90;
   parameter [19:0] CL_MEMS = 20'h84108;
+  parameter integer FULL = 1;
 
   `include "wm_shapes.vh"
   `include "wm_opcodes.vh"
@@ -142,7 +143,9 @@ module wm_sched (
       if (c < NC) begin : g_built
         localparam integer FIRST = wm_cl_first(CL_MEMS, c);
         localparam integer MEMS = wm_cl_mems(CL_MEMS, c);
-        localparam integer REPAIRABLE = wm_shape_repairable(wm_cl_shape(CL_SHAPE, c));
+        localparam integer REPAIRABLE = (FULL != 0 && wm_shape_repairable(
+            wm_cl_shape(CL_SHAPE, c)
+        ) != 0) ? 1 : 0;
 
         reg [1:0] state_q;
         reg [1:0] state_d;
