@@ -29,7 +29,8 @@ Environment
        JTAG, each WSP and APB, single-port and two-port SRAM models with spares,
        repair ports and fault injection in the main array and the spares, and an
        eFuse model with preloaded contents, bits that fail to blow and a
-       blow-once check
+       blow-once check. Compiled with ``WM_LEAN`` it holds the Lean top
+       instead, with the SRAM repair inputs tied off and no APB or eFuse model.
    * - bound checkers
      - ``dv/sva``
      - handshake, FIFO, arbiter and isolation assertions bound into the design
@@ -114,7 +115,9 @@ Cover points
        weights and budgets, abort
    * - engine
      - every built-in algorithm, order and background on each shape, a user
-       program with a pause, abort in mid-element, stop-on-fail, stop-at
+       program with pauses loaded over APB, the TAP and a WSP and its op stream
+       at the macro ports of every shape, a PROG write refused during a run
+       that uses the store, abort in mid-element, stop-on-fail, stop-at
    * - diagnosis
      - start at N, FIFO full with and without stop-on-fail, every readout window
        on S72 and T128
@@ -136,6 +139,12 @@ Cover points
        load, a run and a programming, functional traffic beside a programming,
        ``trst_n`` and WRSTN during a programming, ``rst_n`` during the power-on
        load
+   * - Lean variant
+     - IDCODE and BUILD, the Full-only registers answering as unmapped,
+       CFG.REPAIR, REPAIR_READY and ``func_rst_n`` after reset, built-in and
+       user programs, stop-on-fail and readout, SECDED INTEST, the wrapper modes
+       and OpenOCD over the TAP and the WSPs, each reset alone during a run with
+       an access right after it
    * - targets
      - test time on every shape, repair time of every repair script,
        detection of the strongest algorithm per shape

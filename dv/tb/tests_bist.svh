@@ -175,6 +175,8 @@ task automatic time_watch_wait(input longint limit, output longint measured);
 endtask
 
 `include "wm_scenario.svh"
+`include "tests_program.svh"
+`include "tests_lean.svh"
 
 // Plain run helpers
 
@@ -241,22 +243,12 @@ function automatic integer cluster_stages(input integer c);
   cluster_stages = wm_cl_max_stage(CL_STAGES, CL_MEMS, c);
 endfunction
 
-// Scenario from the plusargs
+// Register path from the plusargs
 
-task automatic test_bist_scenario();
-  string file;
+task automatic bist_use_path();
   string path;
-  integer only;
-  if (!$value$plusargs("SCN=%s", file)) begin
-    fail("no +SCN=file given");
-    return;
-  end
-  only = -1;
-  void'($value$plusargs("ONLY=%d", only));
   if (!$value$plusargs("PATH=%s", path)) path = "apb";
   if (!$value$plusargs("CLUSTER=%d", bist_path_cluster)) bist_path_cluster = 0;
-
-  // Select the register path
   case (path)
     "tap": begin
       bist_path = PATH_TAP;
@@ -268,8 +260,23 @@ task automatic test_bist_scenario();
       note($sformatf("registers through the WSP and WDR_REG of cluster %0d", bist_path_cluster));
       wsp_regacc_select(bist_path_cluster);
     end
-    default: note("registers through APB");
+    "apb": note("registers through APB");
+    default: fail($sformatf("unknown register path '%s'", path));
   endcase
+endtask
+
+// Scenario from the plusargs
+
+task automatic test_bist_scenario();
+  string file;
+  integer only;
+  if (!$value$plusargs("SCN=%s", file)) begin
+    fail("no +SCN=file given");
+    return;
+  end
+  only = -1;
+  void'($value$plusargs("ONLY=%d", only));
+  bist_use_path();
   scenario_run_file(file, only, 1'b0);
 endtask
 
@@ -770,16 +777,28 @@ endtask
 
 // Dispatcher
 
-task automatic run_bist_test(input string name, output bit found);
+task automatic bist_defaults();
   bist_path = PATH_APB;
   bist_path_cluster = 0;
   batch_arm = 0;
   time_arm = 0;
   time_cluster = -1;
+endtask
+
+task automatic run_bist_test(input string name, output bit found);
+  bist_defaults();
   found = 1'b1;
   case (name)
     "bist_scenario": test_bist_scenario();
     "bist_time": test_bist_time();
+    default: found = 1'b0;
+  endcase
+endtask
+
+task automatic run_func_test(input string name, output bit found);
+  bist_defaults();
+  found = 1'b1;
+  case (name)
     "bist_abort": test_bist_abort();
     "bist_abort_queued": test_bist_abort_queued();
     "bist_safe_abort": test_bist_safe_abort();
