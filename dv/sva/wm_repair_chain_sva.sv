@@ -112,7 +112,8 @@ module wm_fuse_port_sva (
 endmodule
 
 module wm_fuse_core_sva #(
-    parameter int NC = 4
+    parameter int NC   = 4,
+    parameter int FULL = 1
 ) (
     input logic          clk,
     input logic          rst_n,
@@ -125,9 +126,19 @@ module wm_fuse_core_sva #(
 );
 
   // Functional reset and repair-ready
-  a_func_rst_with_ready :
-  assert property (@(posedge clk) func_rst_n == repair_ready)
-  else $error("func_rst_n and REPAIR_READY differ");
+  if (FULL != 0) begin : g_full
+    a_func_rst_with_ready :
+    assert property (@(posedge clk) func_rst_n == repair_ready)
+    else $error("func_rst_n and REPAIR_READY differ");
+  end else begin : g_lean
+    a_func_rst_with_reset :
+    assert property (@(posedge clk) func_rst_n == rst_n)
+    else $error("Lean func_rst_n differs from the synchronized reset");
+
+    a_ready_at_once :
+    assert property (@(posedge clk) repair_ready)
+    else $error("Lean REPAIR_READY is low");
+  end
 
   a_ready_stays :
   assert property (@(posedge clk) disable iff (!rst_n) repair_ready |=> repair_ready)
@@ -179,7 +190,8 @@ bind wm_fuse_port wm_fuse_port_sva u_port_sva (
 );
 
 bind wm_mbist_core wm_fuse_core_sva #(
-    .NC(NC)
+    .NC  (NC),
+    .FULL(FULL)
 ) u_fuse_sva (
     .clk         (clk),
     .rst_n       (srst_n),
