@@ -912,7 +912,11 @@ task automatic reset_during_access(input string kind, input integer path, input 
       rst_n = 1'b1;
       apb_access(1'b1, {REG_BUDGET, 2'b00}, 32'h0C2, 4'hF, data, error);
       if (error) fail("APB write in the first cycle after rst_n refused");
+`ifndef WM_LEAN
       wait_repair_ready(5000);
+`else
+      wait_core_ready();
+`endif
     end
   endcase
 
