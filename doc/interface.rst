@@ -973,7 +973,10 @@ REPAIR_DATA0 and REPAIR_DATA1, each spare in a 16-bit field: [8:0] ADDRESS,
 [12] VALID, [13] PENDING, [14] TEST. Spares that the shape does not have, and
 memories without spares, read 0. GO reads 1 until the data is in place, at
 most 64 cycles. The fuse bits and the segment of a memory are written only by
-the hardware, so FUSE_STATUS, REPAIR_DATA0 and REPAIR_DATA1 are read only. A refused write
+the hardware, so FUSE_STATUS, REPAIR_DATA0 and REPAIR_DATA1 are read only.
+REPAIR_DATA0 and REPAIR_DATA1 read 0 again after a power-on load or a fuse
+programming, until the next REPAIR_SEL read. The flags of FUSE_STATUS stay set
+until ``rst_n``. A refused write
 changes nothing and answers with PSLVERR, or with ERROR in WDR_REG. Fields of
 the memories and clusters that a build does not have read 0 and ignore writes.
 
@@ -1829,7 +1832,9 @@ FUSE_STATUS.BAD_INDEX and IRQ_STATUS.FUSE_ERR. Decoding goes on after each.
 
 A record is applied to its memory's segment: each named spare gets VALID set,
 its address, and PENDING and TEST clear. Any other spare of the same kind that
-serves the same line is taken out of service. Records are applied in order, so
+serves the same line is taken out of service. A spare taken out of service,
+here or by a supersede in the repair phase, keeps its ADDRESS with VALID clear,
+and REPAIR_DATA shows it so. Records are applied in order, so
 a later record overrides an earlier one on the same spare or line, which
 reproduces the supersede rule, and the decoded contents equal the merged
 repair.
@@ -1843,7 +1848,8 @@ A run start during programming is refused with RUN_ERR 3. STATUS.FUSE_BUSY is
 high until programming ends.
 
 The controller first decodes the array again to find the append point, the bit
-after the last record (a torn or impossible record counting 45 bits). It reads
+after the last record (a torn or impossible record counting 45 bits). This
+decode sets BAD_INDEX and FUSE_ERR again for an impossible record. It reads
 every repairable segment and forms one record per memory with spares that are
 VALID and PENDING, in ascending global index, naming only those spares. If the
 records do not fit between the append point and bit 2,047, it sets NO_ROOM and
