@@ -1,0 +1,38 @@
+# Layout of the Full default build on ASAP7
+
+PNR_REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = wm_mbist_full
+export DESIGN_NICKNAME = wm_mbist_full
+
+# Sources from the Full default file list, with the clock gate on its cell
+PNR_RTL_FILES := $(shell sed -n 's,^\(rtl/.*\.v\)$$,\1,p' $(PNR_REPO)/rtl/full_default.f)
+export VERILOG_FILES = $(addprefix $(PNR_REPO)/,$(filter-out rtl/common/wm_clk_gate.v,$(PNR_RTL_FILES))) \
+	$(PNR_REPO)/syn/pnr/wm_clk_gate_asap7.v
+export VERILOG_INCLUDE_DIRS = $(PNR_REPO)/rtl/include
+export SDC_FILE = $(PNR_REPO)/syn/wm_mbist.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Slow corner for optimization, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan sized for the pins, about 16,000 of them, on two layer pairs
+export DIE_AREA = 0 0 140 140
+export CORE_AREA = 2 2 138 138
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PLACE_DENSITY = 0.55
+
+# The block's ports are timed with the driving cell and load of the constraints
+export DONT_BUFFER_PORTS = 1
+
+export NUM_CORES ?= $(shell n=$$(nproc); echo $$(( n > 4 ? 4 : n )))
