@@ -1,0 +1,51 @@
+// SECDED code columns
+
+// verilator lint_off UNUSEDPARAM
+
+localparam integer SECDED_DATA_W = 64;
+localparam integer SECDED_CHECK_W = 8;
+localparam integer SECDED_CODE_W = SECDED_DATA_W + SECDED_CHECK_W;
+localparam integer SECDED_WEIGHT3_COLS = 56;
+localparam [SECDED_CHECK_W-1:0] SECDED_WEIGHT5_BASE = 8'h1F;
+
+// Return the column of data bit j: weight-3 bytes in ascending order, then 8'h1F rotated
+function [SECDED_CHECK_W-1:0] wm_secded_column;
+  input integer index;
+  integer                        value;
+  integer                        found;
+  integer                        weight;
+  integer                        k;
+  reg     [2*SECDED_CHECK_W-1:0] doubled;
+  begin
+    wm_secded_column = {SECDED_CHECK_W{1'b0}};
+    if (index >= SECDED_WEIGHT3_COLS) begin
+      doubled = {SECDED_WEIGHT5_BASE, SECDED_WEIGHT5_BASE} << (index - SECDED_WEIGHT3_COLS);
+      wm_secded_column = doubled[2*SECDED_CHECK_W-1:SECDED_CHECK_W];
+    end else begin
+      found = 0;
+      for (value = 0; value < (1 << SECDED_CHECK_W); value = value + 1) begin
+        weight = 0;
+        for (k = 0; k < SECDED_CHECK_W; k = k + 1) weight = weight + ((value >> k) & 1);
+        if (weight == 3) begin
+          if (found == index) wm_secded_column = value[SECDED_CHECK_W-1:0];
+          found = found + 1;
+        end
+      end
+    end
+  end
+endfunction
+
+// Return the data bits covered by check bit k
+function [SECDED_DATA_W-1:0] wm_secded_mask;
+  input integer check;
+  integer                      index;
+  reg     [SECDED_CHECK_W-1:0] column;
+  begin
+    for (index = 0; index < SECDED_DATA_W; index = index + 1) begin
+      column                = wm_secded_column(index);
+      wm_secded_mask[index] = column[check];
+    end
+  end
+endfunction
+
+// verilator lint_on UNUSEDPARAM
