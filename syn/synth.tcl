@@ -56,6 +56,9 @@ puts "synth: generic synthesis"
 synth -top $top -noabc -hieropt
 opt_clean -purge
 
+# Name flops after their registers, which the constraints select by name
+yosys rename -wire t:$*dff* t:$*DFF*
+
 # Map latches, flops and logic
 puts "synth: mapping to ASAP7 cells"
 techmap -map $platform/yoSys/cells_latch_R.v

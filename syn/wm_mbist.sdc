@@ -4,10 +4,66 @@
 create_clock -name clk -period 2222 [get_ports clk]
 create_clock -name tck -period 20000 [get_ports tck]
 
-# Every crossing between clk and tck goes through a two-flop synchronizer or
-# the register-access handshake, whose address and data are held stable until
-# the acknowledge returns, so no path between the two clocks is timed.
-set_clock_groups -asynchronous -group {clk} -group {tck}
+# Crossings between clk and tck
+# Each crossing is bounded by one clk period on its data path alone, and has no
+# hold check because the clocks have no phase relation. -ignore_clock_latency
+# gives the data-path-only bound, so clock tree delays after CTS do not count.
+# A crossing that none of these cover is timed as a same-edge path and fails.
+set xing_max_delay 2222
+
+# Find flops by path in the hierarchical netlist or by the flattened name
+proc wm_xing_cells {paths} {
+  set cells {}
+  foreach path $paths {
+    set cells [concat $cells [get_cells -quiet $path] \
+      [get_cells -quiet [string map {/ .} $path]]]
+  }
+  if {[llength $cells] == 0} {
+    error "wm_mbist.sdc: no cells match $paths"
+  }
+  return $cells
+}
+
+# Synchronizer inputs, so the value settles well within the first flop's cycle
+set xing_sync_first [get_cells -hierarchical *sync_meta_q*]
+if {[llength $xing_sync_first] == 0} {
+  error "wm_mbist.sdc: no synchronizer flops found"
+}
+set_max_delay -ignore_clock_latency $xing_max_delay \
+  -from [get_clocks tck] -to $xing_sync_first
+set_max_delay -ignore_clock_latency $xing_max_delay \
+  -from [get_clocks clk] -to $xing_sync_first
+
+# Register-access request fields. They stop shifting a tck cycle before the
+# request flop rises and hold until the acknowledge, and the request reaches the
+# decode two clk edges after it rises at the earliest, so they get two periods.
+set xing_wdr u_core/g_cl*.u_wrapper/u_wdr
+set xing_request [wm_xing_cells [list $xing_wdr/wdr_shift_q* $xing_wdr/wr_addr* \
+  $xing_wdr/wr_wdata* $xing_wdr/wr_write*]]
+set_max_delay -ignore_clock_latency [expr {2 * $xing_max_delay}] \
+  -from $xing_request -to [get_clocks clk]
+
+# Register-access response, loaded at the grant and held until the next
+# request, which cannot start before the acknowledge is seen in tck
+set xing_response [wm_xing_cells {u_core/g_cl*.u_reg_xing/rdata* u_core/g_cl*.u_reg_xing/err*}]
+set_max_delay -ignore_clock_latency $xing_max_delay \
+  -from $xing_response -to [get_clocks tck]
+
+# INTEST stimulus and response. The stimulus is applied only after the
+# synchronized hold reaches the collar, and both are static while the WBR
+# captures the response, many tck cycles later.
+set xing_wbr u_core/g_cl*.u_wrapper/u_wbr
+set xing_intest_capture [wm_xing_cells [list $xing_wbr/intest_data* $xing_wbr/wbr_top*]]
+set xing_intest_stimulus [concat $xing_intest_capture [wm_xing_cells [list \
+  $xing_wbr/intest_collar* $xing_wbr/intest_select* $xing_wbr/g_intest.wbr_control_q* \
+  u_core/g_cl*.u_wrapper/wr_intest*]]]
+set_max_delay -ignore_clock_latency $xing_max_delay \
+  -from $xing_intest_stimulus -to [get_clocks clk]
+set_max_delay -ignore_clock_latency $xing_max_delay \
+  -from [get_clocks clk] -to $xing_intest_capture
+
+set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
+set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
 
 # Port groups
 set clk_functional_inputs [get_ports {
