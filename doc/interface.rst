@@ -121,6 +121,38 @@ The macros have a synchronous port: inputs are sampled at the rising edge of
 output holds its last value for as long as the macro (or, for T128, its read
 port) is not enabled. The bit-level readout relies on this hold.
 
+Area
+----
+
+The standard-cell area of the Full default build must be at most 5% of the summed
+area of 16 macros of each shape on ASAP7. The platform's 256 x 32 macro
+(``fakeram7_256x32``) is used as it is. The other two shapes are scaled by bit
+count from the platform macro of the same port type and depth class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - shape
+     - platform macro
+     - macro area, um2
+     - shape area, um2
+   * - S72
+     - ``fakeram7_2048x39``
+     - 3,387
+     - 6,253
+   * - T128
+     - ``fakeregfile_128x64``
+     - 281
+     - 2,247
+   * - S32
+     - ``fakeram7_256x32``
+     - 351.12
+     - 351.12
+
+The sum over 48 macros is 141,620 um2, so the area target is 7,081 um2. It is
+judged on the flattened netlist of the complete Full default build, at the slow
+corner with the platform's RVT cells.
+
 Scramble tables
 ---------------
 

@@ -2,29 +2,35 @@
 """Area report of the Full default build"""
 
 import argparse
+import fnmatch
 import json
+import re
 import sys
 from collections import defaultdict
 
 import macro_area
 
-# Allowance table of the architecture plan, section Budgets, in um2
+# Allowance table, in um2. A row counts the modules named, the modules inside them, and
+# nothing else. The remaining top-level logic is the last row.
 ALLOWANCES = [
-    ("48 collars, test mux, compare, isolation, readout, pipeline", 1900,
+    ("48 collars, test mux, compare, isolation, readout mask, pipeline flops", 2650,
      ["wm_collar_s72", "wm_collar_t128", "wm_collar_s32"]),
-    ("16 SECDED encoder and decoder pairs", 1350,
+    ("16 SECDED encoder and decoder pairs with their INTEST multiplexers", 1000,
      ["wm_secded_enc", "wm_secded_dec"]),
-    ("32 fail CAMs with extraction", 1700, []),
-    ("repair chains", 330, []),
-    ("spines and return lines", 150, ["wm_spine"]),
-    ("4 controllers with FIFO and fetch, program store", 800,
+    ("spines and return lines", 110, ["wm_spine"]),
+    ("four controllers with FIFO, fetch and program store", 1150,
      ["wm_ctrl", "wm_prog_store"]),
-    ("4 BIRA engines", 300, []),
-    ("TAP, 1500 network, wrappers, WBR, INTEST", 300,
+    ("TAP, 1500 network, wrappers, WBR cells, INTEST registers", 330,
      ["wm_tap", "wm_wsp_net", "wm_wrapper"]),
-    ("register map, APB, scheduler, fuse controller", 250,
+    ("register map, APB, scheduler", 600,
      ["wm_apb", "wm_reg_xing", "wm_regmap", "wm_sched"]),
+    ("three fail CAMs with spare records, three BIRA engines", 450,
+     ["wm_fail_cam", "wm_spare_rec", "wm_bira", "wm_bira_order", "wm_repair_an"]),
+    ("repair chains", 400, ["wm_repair_chain", "wm_repair_seg"]),
+    ("fuse controller", 200, ["wm_fuse*"]),
 ]
+GLUE_LABEL = "top-level synchronizers and glue"
+GLUE_ALLOWANCE = 100
 
 UNITS = [unit for _, _, units in ALLOWANCES for unit in units]
 COLLARS = ["wm_collar_s72", "wm_collar_t128", "wm_collar_s32"]
@@ -38,6 +44,10 @@ class ParseError(Exception):
 
 def base_name(module):
     return module.lstrip("\\").split("$", 1)[0]
+
+
+def is_unit(base, patterns=UNITS):
+    return any(fnmatch.fnmatchcase(base, pattern) for pattern in patterns)
 
 
 def load_modules(stat_path, top):
@@ -74,7 +84,7 @@ def walk(modules, top):
     def visit(name, count, unit, collar):
         data = modules[name]
         base = base_name(name)
-        if base in UNITS:
+        if is_unit(base):
             unit = base
             unit_count[base] += count
         if base in COLLARS:
@@ -131,7 +141,27 @@ def read_timing(path):
     return rows, findings
 
 
-def report(modules, design_area, top, timing_path):
+FLAT_AREA_LINE = re.compile(r"^\s*Chip area for (?:top )?module '\\?(\S+)': ([0-9.]+)\s*$")
+
+
+def read_flat_area(path, top):
+    """Return the cell area of the flattened netlist from the layout flow's synthesis report."""
+    area = None
+    with open(path) as stat_file:
+        for line in stat_file:
+            match = FLAT_AREA_LINE.match(line)
+            if match and match.group(1) == top:
+                area = float(match.group(2))
+    if area is None:
+        raise ParseError(f"{path}: no chip area line for {top}")
+    return area
+
+
+def units_of(units, unit_count):
+    return sorted(name for name in unit_count if unit_count[name] and is_unit(name, units))
+
+
+def report(modules, design_area, top, timing_path, flat_area):
     unit_area, unit_count, unit_parts, other_area, collar_area = walk(modules, top)
     total = sum(unit_area.values()) + sum(other_area.values())
     if abs(total - design_area) > 0.01:
@@ -139,13 +169,13 @@ def report(modules, design_area, top, timing_path):
                          f" stat reports {design_area:.2f} um2")
 
     # Area per unit
-    print("area: per unit, summed over instances")
+    print("area: per unit, from the run that keeps the hierarchy, summed over instances")
     print(f"area:   {'unit':16s} {'instances':>9s} {'um2':>10s} {'um2 each':>10s}")
-    for unit in UNITS:
-        count = unit_count.get(unit, 0)
+    for unit in sorted(unit_count, key=lambda name: UNITS.index(
+            next(pattern for pattern in UNITS if is_unit(name, [pattern])))):
+        count = unit_count[unit]
         area = unit_area.get(unit, 0.0)
-        each = f"{area / count:10.2f}" if count else f"{'-':>10s}"
-        print(f"area:   {unit:16s} {count:9d} {area:10.2f} {each}")
+        print(f"area:   {unit:16s} {count:9d} {area:10.2f} {area / count:10.2f}")
         parts = unit_parts.get(unit, {})
         for part, part_area in sorted(parts.items(), key=lambda item: -item[1]):
             if part != unit:
@@ -154,7 +184,8 @@ def report(modules, design_area, top, timing_path):
         print(f"area:   {base:16s} {TOP_LEVEL:>9s} {area:10.2f}")
 
     # Area per collar of each shape
-    print("area: per collar, SECDED encoder and decoder listed apart")
+    print("area: per collar, from the run that keeps the hierarchy,"
+          " SECDED encoder and decoder listed apart")
     for shape in COLLARS:
         entries = collar_area.get(shape, [])
         count = sum(instances for instances, _, _ in entries)
@@ -172,38 +203,42 @@ def report(modules, design_area, top, timing_path):
         print(line)
 
     # Allowance table
-    print("area: against the allowance table, um2")
+    print("area: against the allowance table, from the run that keeps the hierarchy, um2")
     width = max(len(label) for label, _, _ in ALLOWANCES)
     missing = []
-    unbuilt_allowance = 0
     for label, allowance, units in ALLOWANCES:
-        built = [unit for unit in units if unit_count.get(unit, 0)]
+        built = units_of(units, unit_count)
         if not built:
             missing.append(label)
-            unbuilt_allowance += allowance
             print(f"area:   {label:{width}s} {'not built':>10s} {allowance:7,d}")
             continue
         area = sum(unit_area[unit] for unit in built)
         verdict = "ok" if area <= allowance else "MISS"
         print(f"area:   {label:{width}s} {area:10.2f} {allowance:7,d}  {verdict}")
     other = sum(other_area.values())
-    print(f"area:   {'top-level glue, no allowance row':{width}s} {other:10.2f}")
+    verdict = "ok" if other <= GLUE_ALLOWANCE else "MISS"
+    print(f"area:   {GLUE_LABEL:{width}s} {other:10.2f} {GLUE_ALLOWANCE:7,d}  {verdict}")
+    print(f"area:   {'sum of the hierarchical run':{width}s} {total:10.2f}")
 
-    # Closing summary
+    # Closing summary, judged on the flattened netlist that the layout flow uses
     macros = macro_area.macro_area()
     target = macro_area.TARGET_FRACTION * macros
-    verdict = "PASS" if total <= target else "MISS"
     print("summary: ------------------------------------------------------------")
-    print(f"summary: total standard-cell area {total:.2f} um2,"
-          f" target {target:.2f} um2 (5% of {macros:.2f} um2): {verdict}")
+    print(f"summary: target {target:.2f} um2, 5% of the summed macro area {macros:.2f} um2")
     if missing:
-        # Count each missing unit at its allowance, so a pass of the built part is not
-        # mistaken for a pass of the block.
-        projected = total + unbuilt_allowance
-        projected_verdict = "PASS" if projected <= target else "MISS"
-        print(f"summary: not built yet, so not in the total: {'; '.join(missing)}")
-        print(f"summary: projected with those at their allowance {projected:.2f} um2:"
-              f" {projected_verdict}")
+        # Adding the missing units can only add area, so the total may still miss but never pass.
+        verdict = "MISS" if flat_area > target else "not judged"
+        print(f"summary: the netlist does not yet hold: {'; '.join(missing)}")
+        print(f"summary: standard-cell area of the flattened Full default netlist"
+              f" {flat_area:.2f} um2, total incomplete: {verdict}")
+    else:
+        verdict = "PASS" if flat_area <= target else "MISS"
+        print(f"summary: standard-cell area of the flattened Full default netlist"
+              f" {flat_area:.2f} um2, every unit included: {verdict}")
+    return report_timing(timing_path)
+
+
+def report_timing(timing_path):
     rows, findings = read_timing(timing_path)
     for clock, delay, slack, start, end in rows:
         check = "setup" if delay == "max" else "hold"
@@ -211,8 +246,8 @@ def report(modules, design_area, top, timing_path):
             print(f"summary: {clock} {check} no constrained path")
             continue
         state = "met" if slack >= 0 else "MISS"
-        print(f"summary: {clock} worst {check} slack {slack:9.1f} ps {state:4s}"
-              f" {start} -> {end}")
+        print(f"summary: {clock} worst {check} slack before placement {slack:9.1f} ps"
+              f" {state:4s} {start} -> {end}")
     if findings:
         print(f"summary: timing constraint check reported {findings} lines,"
               " see sta_check.txt")
@@ -222,12 +257,14 @@ def report(modules, design_area, top, timing_path):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("stat", help="Yosys stat -json -liberty output")
+    parser.add_argument("stat", help="Yosys stat -json -liberty output of the hierarchical run")
     parser.add_argument("timing", help="worst paths written by sta.tcl")
+    parser.add_argument("flat_stat", help="synthesis area report of the layout flow")
     parser.add_argument("--top", default="wm_mbist_full")
     args = parser.parse_args()
     modules, design_area = load_modules(args.stat, args.top)
-    return report(modules, design_area, args.top, args.timing)
+    flat_area = read_flat_area(args.flat_stat, args.top)
+    return report(modules, design_area, args.top, args.timing, flat_area)
 
 
 if __name__ == "__main__":

@@ -15,9 +15,9 @@ SHAPES = [
     ("512x128 two-port", 512, 128, "fakeregfile_128x64", 128, 64),
 ]
 
-# Figures quoted by the architecture plan, section Budgets
-PLAN_SUM = 141620.0
-PLAN_TARGET = 7081.0
+# Figures of the specification, section Memory shapes, Area
+SPEC_SUM = 141620.0
+SPEC_TARGET = 7081.0
 
 SIZE_LINE = re.compile(r"^\s*SIZE\s+([0-9.]+)\s+BY\s+([0-9.]+)\s*;")
 
@@ -54,9 +54,10 @@ def main():
     total = macro_area(verbose=True)
     target = TARGET_FRACTION * total
     print(f"macro: summed macro area {total:10.2f} um2,"
-          f" plan quotes {PLAN_SUM:,.0f} um2 (difference {total - PLAN_SUM:+.2f})")
+          f" specification gives {SPEC_SUM:,.0f} um2 (difference {total - SPEC_SUM:+.2f})")
     print(f"macro: area target {target:10.2f} um2,"
-          f" plan quotes {PLAN_TARGET:,.0f} um2 (difference {target - PLAN_TARGET:+.2f})")
+          f" specification gives {SPEC_TARGET:,.0f} um2"
+          f" (difference {target - SPEC_TARGET:+.2f})")
     return 0
 
 

@@ -1,8 +1,9 @@
-# Synthesis of the Full default build
+# Synthesis and layout of the Full default build
 
 SYNTH_TOP := wm_mbist_full
 SYNTH_FILELIST := rtl/full_default.f
 SYNTH_DIR := build/synth
+SYNTH_FLAT_DIR := build/synth_flat
 PYTHON ?= python3
 
 .PHONY: synth
@@ -18,7 +19,35 @@ synth:
 		|| { tail -n 30 $(SYNTH_DIR)/synth.log >&2; echo "synth: yosys failed" >&2; exit 1; }
 	SYNTH_TOP=$(SYNTH_TOP) SYNTH_DIR=$(SYNTH_DIR) \
 		sta -no_init -no_splash -exit syn/sta.tcl | tee $(SYNTH_DIR)/sta.log
+	@rm -rf $(SYNTH_FLAT_DIR)
+	@mkdir -p $(SYNTH_FLAT_DIR)
+	@echo "synth: flattened netlist from the layout flow's synthesis, log in $(SYNTH_FLAT_DIR)/flow.log"
+	$(MAKE) --no-print-directory -C $(SYNTH_FLAT_DIR) -f $$FLOW_HOME/Makefile \
+		DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) synth > $(SYNTH_FLAT_DIR)/flow.log 2>&1 \
+		|| { tail -n 30 $(SYNTH_FLAT_DIR)/flow.log >&2; echo "synth: layout flow synthesis failed" >&2; exit 1; }
 	$(PYTHON) syn/macro_area.py
 	$(PYTHON) syn/area_report.py --top $(SYNTH_TOP) $(SYNTH_DIR)/stat.json $(SYNTH_DIR)/sta_summary.txt \
-		| tee $(SYNTH_DIR)/area.txt
+		$(SYNTH_FLAT_DIR)/reports/asap7/$(SYNTH_TOP)/base/synth_stat.txt | tee $(SYNTH_DIR)/area.txt
 	@echo "synth: finished in $$(( $$(date +%s) - $$(cat $(SYNTH_DIR)/start_time) )) s"
+
+# Layout of the Full default build through the platform flow, by default up to placement
+PNR_CONFIG := syn/pnr/config.mk
+PNR_DIR := build/pnr
+PNR_STEP ?= place
+PNR_STAGE_place := 3_place
+PNR_STAGE_cts := 4_cts
+
+.PHONY: pnr
+
+pnr:
+	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
+	@test -n "$(PNR_STAGE_$(PNR_STEP))" || { echo "pnr: PNR_STEP must be place or cts" >&2; exit 1; }
+	@mkdir -p $(PNR_DIR)
+	@echo "pnr: running the flow to $(PNR_STEP), log in $(PNR_DIR)/flow_$(PNR_STEP).log"
+	$(MAKE) --no-print-directory -C $(PNR_DIR) -f $$FLOW_HOME/Makefile \
+		DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) $(PNR_STEP) > $(PNR_DIR)/flow_$(PNR_STEP).log 2>&1 \
+		|| { tail -n 30 $(PNR_DIR)/flow_$(PNR_STEP).log >&2; echo "pnr: flow failed" >&2; exit 1; }
+	$(MAKE) --no-print-directory -C $(PNR_DIR) -f $$FLOW_HOME/Makefile \
+		DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) PNR_STAGE=$(PNR_STAGE_$(PNR_STEP)) \
+		RUN_SCRIPT=$(CURDIR)/syn/pnr/slack.tcl RUN_LOG_NAME_STEM=slack_$(PNR_STEP) run \
+		| grep '^slack:'
