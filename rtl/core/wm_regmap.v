@@ -153,7 +153,8 @@ module wm_regmap #(
   assign stopped_all_s = {{(4 - NC) {1'b0}}, ctrl_diag_stopped};
   assign sweep_all_s   = {{(4 - NC) {1'b0}}, ctrl_readout_busy};
 
-  wire                 any_busy_s = |sched_busy;
+  reg                  run_start_q;
+  wire                 any_busy_s = |sched_busy | run_start_q;
   wire                 ctrl_busy_s = busy_all_s[acc_ctrl_s];
   wire                 ctrl_stopped_s = stopped_all_s[acc_ctrl_s];
   wire                 ctrl_sweep_s = sweep_all_s[acc_ctrl_s];
@@ -181,19 +182,36 @@ module wm_regmap #(
   // Enable writes per register from its own select and protection
   // A granted write selects exactly one register, so each enable needs only the refusals of its
   // own register, which keeps the wide accept term of the error answer off the enables.
-  wire acc_read_s = acc_valid_s & ~acc_write_s;
-  wire wr_idle_s = acc_write_s & ~any_busy_s;
+  wire          acc_read_s = acc_valid_s & ~acc_write_s;
+  wire          wr_idle_s = acc_write_s & ~any_busy_s;
 
-  // Run control pulses
-  assign run_start = start_req_s & ~start_refused_s;
+  // Register run control pulses
+  // The start reaches every controller and scheduler slot, so it leaves a flop of its own.
+  // The aborts take the same stage to keep their order, and the pending start counts as busy
+  // so that no access in between passes the busy checks.
+  reg  [NC-1:0] run_abort_q;
+  wire [NC-1:0] run_abort_s;
 
   genvar c;
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_abort
-      assign run_abort[c] = acc_write_s & sel_run_ctrl_s & ~start_refused_s &
+      assign run_abort_s[c] = acc_write_s & sel_run_ctrl_s & ~start_refused_s &
           (acc_wdata_s[RUN_CTRL_ABORT_ALL_BIT] | acc_wdata_s[RUN_CTRL_ABORT_LSB+c]);
     end
   endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_start_q <= 1'b0;
+      run_abort_q <= {NC{1'b0}};
+    end else begin
+      run_start_q <= start_req_s & ~start_refused_s;
+      run_abort_q <= run_abort_s;
+    end
+  end
+
+  assign run_start = run_start_q;
+  assign run_abort = run_abort_q;
 
   // Load reset values while in reset
   // Configuration fields have no reset flops. They load these buses through their gates while
