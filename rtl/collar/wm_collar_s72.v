@@ -6,6 +6,7 @@ module wm_collar_s72 (
     input  [14:0] sp_word,
     input  [ 3:0] col_index,
     input  [71:0] iosel,
+    input  [71:0] iosel_n,
     input         hold_safe,
     input         hold_clamp,
     input         hold_intest,
@@ -52,7 +53,7 @@ module wm_collar_s72 (
   wire               test_wr;
   wire [ S72_AW-1:0] test_addr;
   wire [ S72_DW-1:0] test_data;
-  wire               intest_on;
+  reg                intest_on_q;
   wire [S72_FDW-1:0] enc_data;
   wire [ S72_DW-1:0] enc_code;
   wire [ S72_DW-1:0] dec_code;
@@ -76,6 +77,7 @@ module wm_collar_s72 (
       .sp_word        (sp_word),
       .col_index      (col_index),
       .iosel          (iosel),
+      .iosel_n        (iosel_n),
       .held           (col_held),
       .read_port_other(test_wr || col_clamp_me),
       .m_dout         (m_dout),
@@ -90,9 +92,20 @@ module wm_collar_s72 (
   // Select the INTEST stimulus only once the hold is in effect. The tck-domain select alone
   // would switch the encoder under functional writes for the two or three cycles the mode
   // takes to cross, and both selects are static while a capture samples the response.
-  assign intest_on = intest_sel && hold_intest;
-  assign enc_data  = intest_on ? intest_data[S72_FDW-1:0] : f_wdata;
-  assign dec_code  = intest_on ? intest_data : m_dout;
+  // Register the select, so the cluster's hold net does not reach the encoder and decoder
+  // inputs. It rises a cycle after the hold. It falls no later than the hold, because the
+  // tck-side select drops at the same tck edge as the wrapper's hold and its crossing is
+  // bounded to one clk period, while the hold takes two clk edges through its synchronizer.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intest_on_q <= 1'b0;
+    end else begin
+      intest_on_q <= intest_sel && hold_intest;
+    end
+  end
+
+  assign enc_data = intest_on_q ? intest_data[S72_FDW-1:0] : f_wdata;
+  assign dec_code = intest_on_q ? intest_data : m_dout;
 
   wm_secded_enc u_enc (
       .data(enc_data),

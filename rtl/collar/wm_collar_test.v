@@ -10,6 +10,7 @@ module wm_collar_test #(
     input  [AW+3:0] sp_word,
     input  [   3:0] col_index,
     input  [DW-1:0] iosel,
+    input  [DW-1:0] iosel_n,
     input           held,
     input           read_port_other,
     input  [DW-1:0] m_dout,
@@ -51,8 +52,11 @@ module wm_collar_test #(
   reg             col_exp_y_q;
   reg             col_rdflag_q;
   reg             col_fail_q;
-  wire [  DW-1:0] col_expected;
-  wire [  DW-1:0] col_diff;
+  wire            col_ones_x;
+  wire            col_zeros_x;
+  wire            col_ones_y;
+  wire            col_zeros_y;
+  wire            col_mismatch;
 
   // Decode commands from the tap word
   assign sp_op = sp_word[WORD_OP_LSB+:OP_W];
@@ -119,14 +123,22 @@ module wm_collar_test #(
   end
 
   // Compare the held read data
-  assign col_expected = ({DW{col_exp_y_q}} & CLASS_MASK) | ({DW{col_exp_x_q}} & ~CLASS_MASK);
-  assign col_diff     = (m_dout ^ col_expected) & iosel;
+  // Every I/O of a class expects the same value, so each class looks for a selected one and a
+  // selected zero, and the expected value picks between them. This takes an AND-OR term per
+  // I/O instead of an XOR. The zero search uses the inverted select, which the cluster forms
+  // once for all its collars.
+  assign col_ones_x = |(m_dout & iosel & ~CLASS_MASK);
+  assign col_zeros_x = ~&(m_dout | iosel_n | CLASS_MASK);
+  assign col_ones_y = |(m_dout & iosel & CLASS_MASK);
+  assign col_zeros_y = ~&(m_dout | iosel_n | ~CLASS_MASK);
+  assign col_mismatch = (col_exp_x_q ? col_zeros_x : col_ones_x) |
+      (col_exp_y_q ? col_zeros_y : col_ones_y);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       col_fail_q <= 1'b0;
     end else begin
-      col_fail_q <= col_rdflag_q && (|col_diff);
+      col_fail_q <= col_rdflag_q && col_mismatch;
     end
   end
 

@@ -475,6 +475,7 @@ module wm_mbist_core (
         wire                    sp_x;
         wire                    sp_y;
         wire [           127:0] iosel;
+        wire [           127:0] iosel_n = ~iosel;
         wire [            15:0] ret_fail;
         wire [        NMEM-1:0] spine_ret_fail;
         wire [ NMEM*(4+AW)-1:0] tap_word;
@@ -552,7 +553,7 @@ module wm_mbist_core (
 
         // Drop issue bits the shape does not use
         if (DW < MAX_DW) begin : g_iosel_pad
-          wire [MAX_DW-DW-1:0] iosel_unused = iosel[MAX_DW-1:DW];
+          wire [MAX_DW-DW-1:0] iosel_unused = iosel[MAX_DW-1:DW] & iosel_n[MAX_DW-1:DW];
         end
 
         if (AW < MAX_AW) begin : g_addr_pad
@@ -590,6 +591,7 @@ module wm_mbist_core (
                 .sp_word      (tap_word[m*(4+AW)+:(4+AW)]),
                 .col_index    (m[3:0]),
                 .iosel        (iosel[DW-1:0]),
+                .iosel_n      (iosel_n[DW-1:0]),
                 .hold_safe    (hold_modes[0]),
                 .hold_clamp   (hold_modes[1]),
                 .hold_intest  (hold_modes[2]),
@@ -641,6 +643,7 @@ module wm_mbist_core (
                 .sp_word(tap_word[m*(4+AW)+:(4+AW)]),
                 .col_index(m[3:0]),
                 .iosel(iosel[DW-1:0]),
+                .iosel_n(iosel_n[DW-1:0]),
                 .hold_safe(hold_modes[0]),
                 .hold_clamp(hold_modes[1]),
                 .hold_intest(hold_modes[2]),
@@ -678,6 +681,7 @@ module wm_mbist_core (
                 .sp_word    (tap_word[m*(4+AW)+:(4+AW)]),
                 .col_index  (m[3:0]),
                 .iosel      (iosel[DW-1:0]),
+                .iosel_n    (iosel_n[DW-1:0]),
                 .hold_safe  (hold_modes[0]),
                 .hold_clamp (hold_modes[1]),
                 .hold_intest(hold_modes[2]),
