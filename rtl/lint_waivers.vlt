@@ -5,5 +5,7 @@
 // most inclusions leave some values unused.
 lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh"
 
-// The enable latch of the clock gate wrapper is the design's one intended latch.
+// The enable latch of the clock gate wrapper and the latch word wrapper hold the design's
+// intended latches.
 lint_off -rule LATCH -file "*rtl/common/wm_clk_gate.v"
+lint_off -rule LATCH -file "*rtl/common/wm_latch_reg.v"

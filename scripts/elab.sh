@@ -28,13 +28,14 @@ if [[ $build != default ]]; then
 fi
 
 # Write the Yosys script
-# Latches count after read_slang lowers the processes. Only the clock gate wrapper may hold one.
+# Latches count after read_slang lowers the processes. Only the clock gate and latch word
+# wrappers may hold them.
 cat >"$out/elab.ys" <<EOF
 read_slang --std 1364-2005 --top $top -f $filelist$overrides
 hierarchy -check -top $top
 proc
 flatten
-select -set latches t:\$*latch* t:\$_DLATCH* %u t:\$sr %u t:\$_SR_* %u a:src=*wm_clk_gate.v:* %d
+select -set latches t:\$*latch* t:\$_DLATCH* %u t:\$sr %u t:\$_SR_* %u a:src=*wm_clk_gate.v:* %d a:src=*wm_latch_reg.v:* %d
 tee -q -o $out/latches.txt select -list @latches
 tee -q -o $out/latch_cells.txt dump @latches
 tee -q -o $out/check.txt check
