@@ -14,9 +14,14 @@ export VERILOG_INCLUDE_DIRS = $(PNR_REPO)/rtl/include
 export SDC_FILE = $(PNR_REPO)/syn/wm_mbist.sdc
 
 # Synthesis
+# Area-oriented mapping, because the flow's repair steps size the few critical paths. The
+# non-inverting flop is left out, as DFFHQNx1 with an inverter is smaller. The platform sets
+# its cell list after this file, so the override keeps the addition.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
+export ABC_AREA = 1
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* DFFHQx4_ASAP7_75t_R
 
 # Slow corner for optimization, fast corner for hold
 export CORNER = WC
