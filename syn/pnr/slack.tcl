@@ -3,14 +3,12 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
 set stage $::env(PNR_STAGE)
+set sdc [expr {[info exists ::env(PNR_SDC)] ? $::env(PNR_SDC) : "$stage.sdc"}]
 set out $::env(REPORTS_DIR)
-load_design $stage.odb $stage.sdc
+load_design $stage.odb $sdc
 estimate_parasitics -placement
 
-set slow [sta::find_corner WC]
-if {$slow eq "NULL" || $slow eq ""} {
-  error "slack: corner WC not defined"
-}
+set slow WC
 
 # Worst setup and hold path per clock, then the asynchronous checks
 set summary [open $out/slack_$stage.txt w]
