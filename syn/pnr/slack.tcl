@@ -31,14 +31,30 @@ foreach group {clk tck asynchronous} {
     puts $summary "$group $delay $slack $start $end"
   }
 }
+
+# Worst clk setup path into a flop, as a latch that borrows time reports a slack of zero
+set flop_paths [find_timing_paths -path_delay max -path_group clk -group_path_count 2000 \
+  -endpoint_path_count 1 -sort_by_slack -corner $slow]
+foreach path $flop_paths {
+  set end [get_property $path endpoint]
+  set cell [get_property [get_cells -of_objects $end] ref_name]
+  if {![string match {DHL*} $cell] && ![string match {DLL*} $cell]} {
+    set slack [get_property $path slack]
+    puts [format "slack: %s %-12s %-5s %9.1f ps  %s -> %s" $stage clk_flops setup $slack \
+      [get_full_name [get_property $path startpoint]] [get_full_name $end]]
+    puts $summary "clk_flops max $slack [get_full_name [get_property $path startpoint]]\
+      [get_full_name $end]"
+    break
+  }
+}
 close $summary
 
-# Every failing endpoint, worst first
+# Every failing endpoint, worst first, leaving out latches that borrow time at zero slack
 set list_file [open $out/failing_$stage.txt w]
 foreach delay {max min} {
   set check [expr {$delay eq "max" ? "setup" : "hold"}]
   set failing [find_timing_paths -path_delay $delay -group_path_count 100000 \
-    -endpoint_path_count 1 -slack_max 0 -sort_by_slack -corner $slow]
+    -endpoint_path_count 1 -slack_max -0.1 -sort_by_slack -corner $slow]
   foreach path $failing {
     puts $list_file [format "%-5s %9.1f %s -> %s" $check [get_property $path slack] \
       [get_full_name [get_property $path startpoint]] \

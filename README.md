@@ -95,8 +95,8 @@ make lint test elab mutants
 | standard-cell area, flattened Full default netlist of the layout flow, without the repair units | 6,595 um2, incomplete | 7,081 um2 | `make synth` |
 | worst setup slack, clk 2.22 ns, slow corner, before placement | -1,079 ps | 0 | `make synth` |
 | worst setup slack, tck 20 ns, before placement | +5,551 ps | 0 | `make synth` |
-| worst setup and hold slack, clk, slow corner, after placement and buffering | +64 ps / +68 ps | 0 | `make pnr`, step `3_4_place_resized` |
-| worst setup and hold slack, tck, slow corner, after placement and buffering | +5,440 ps / +69 ps | 0 | `make pnr`, step `3_4_place_resized` |
+| worst setup and hold slack, clk, slow corner, after placement and buffering | +30 ps / +67 ps | 0 | `make pnr`, step `3_4_place_resized` |
+| worst setup and hold slack, tck, slow corner, after placement and buffering | +5,499 ps / +68 ps | 0 | `make pnr`, step `3_4_place_resized` |
 | tests | 53 passed, 0 failed | all pass | `make test` |
 | CI on two cores from a clean clone | 13 min 8 s | about 10 min | `.ci/run` |
 | mutants, deliberate one-line test bugs applied to copies | 19 killed, 1 waived as equivalent, of 20 | all killed, at most two waived | `make mutants` |
@@ -128,10 +128,10 @@ unit comes from the `make synth` run that keeps the hierarchy, whose sum is
 One collar measures 75.4 um2 on S72 (plus 75.0 um2 for its SECDED pair),
 67.6 um2 on T128 and 24.1 um2 on S32.
 
-The slack after placement was measured on a layout of the RTL and constraints
-before the register stage of the run start, the Hsiao code, the collar compare,
-the bounded clock crossings and the area-oriented mapping, with both clocks
-ideal. It has 0 failing endpoints at the slow corner.
+The slack after placement is taken with both clocks ideal, before the clock
+tree. No endpoint fails at the slow corner. The worst clk path into a flop runs
+from `m72_dout` through the SECDED decoder to `f72_ded`. The program store
+latches borrow time from their open phase and report a slack of zero.
 
 ## Known issues
 
