@@ -29,14 +29,14 @@ medium where it misses a target or a feature.
      - high
      - A row is must-repair when its stored I/Os and the read's new I/Os together
        exceed C.
-     - not yet, the fail CAM is not built
+     - ``bira_unit`` (DR-1 maps), ``repair_row_cells``
    * - DR-2
      - A chain rotation needing the whole cluster isolated waits forever, or moves
        the repair ports of memories in functional use.
      - high
      - Per-segment bypass and clock-gated hold selected by the memory's isolation.
-     - not yet, the repair chain is not built. Functional traffic beside a run is
-       tested by ``bist_func_concurrent``
+     - ``repair_func_traffic``, ``fuse_func_traffic``, and the chain's bound
+       checker that a non-isolated memory's repair ports never change
    * - DR-3
      - A toggle handshake on the register WDR creates or loses requests when only
        one clock domain is reset.
@@ -49,21 +49,21 @@ medium where it misses a target or a feature.
      - high
      - Ascending blow order, commit bit blown last after verify, committed records
        only. Superseded in part by R-1.
-     - not yet, the fuse controller is not built
+     - ``fuse_torn_reset``
    * - DR-5
      - A spare-pass mapping looks like a fused spare, an abort leaves untested
        spares in service, supersede leaves a pending bit.
      - high
      - Test bit per spare, abort clears test mappings before isolation ends,
        supersede clears pending with valid.
-     - not yet, the repair chain is not built
+     - ``repair_abort_spare``, ``repair_abort_verify``,
+       ``fuse_two_insertions_reboot``
    * - DR-6
      - A run started right after reset sees fused spares as unused, and fuse
        programming rotates a chain under a run.
      - high
      - REPAIR_READY gates a start, runs and fuse programming exclude each other.
-     - start refusal before REPAIR_READY is not reachable in this build. RUN_ERR
-       codes are tested by ``reg_run``
+     - ``fuse_prog_refused``, ``reg_run``
    * - DR-7
      - Bit-level readout without a window can never read 96 of 128 bits.
      - medium
@@ -81,14 +81,16 @@ medium where it misses a target or a feature.
        fails to different rows.
      - high
      - Stage one only masks and extracts, stage two does match to write in one
-       cycle.
-     - not yet, the fail CAM is not built
+       cycle. With one cell per cycle, stage one now registers the cell and its
+       matches and forwards the entry that stage two writes.
+     - ``bira_unit``, ``repair_column_fastrow``
    * - DR-10
      - Chained priority encoders over 128 I/Os take about 2.1 ns.
      - medium
      - Lowest and highest failing I/O in parallel, third found by an OR with both
-       cleared.
-     - not yet, the fail CAM is not built
+       cleared. No longer needed, because the one-hot sub-runs give one I/O per
+       fail.
+     - ``make synth`` times the CAM stages
    * - DR-11
      - Admitting one memory per cycle per controller chains four adds.
      - medium
@@ -108,20 +110,20 @@ medium where it misses a target or a feature.
      - high
      - COMMIT placed right after START. A started record without commit is
        skipped by its maximum length by both decoder and writer.
-     - not yet, the fuse controller is not built. Planned in the test plan
+     - ``fuse_torn_reset``
    * - R-2
      - Fuse programming cannot read pending spares of memories already back in
        functional use without moving their repair ports.
      - high
      - Fuse programming isolates the memories whose segments it rotates.
-     - not yet, the fuse controller is not built. Planned in the test plan
+     - ``fuse_func_traffic``
    * - R-3
      - A dead sense amplifier or word line in the main array condemns good spares
        in the spare pass.
      - high
      - Each spare records its failing crossing lines, BIRA rejects only
        assignments that leave such a cell uncovered.
-     - not yet, the spare pass is not built. Planned in the test plan
+     - ``repair_sa_wl``, ``repair_bad_spare_row``, ``bira_unit``
    * - R-4
      - A short ``rst_n`` pulse that ``tck`` does not sample leaves a register
        access hanging.
