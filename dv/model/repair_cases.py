@@ -1,6 +1,7 @@
 # Repair and fuse scripts for the top-level tests
 
 import copy
+import random
 from dataclasses import dataclass, field
 
 import diag
@@ -73,10 +74,10 @@ def reset_state(state):
     state.irq = IRQ_FUSE_ERR if decoded.bad_index else 0
 
 
-def load_phase(state, script, phase):
+def load_phase(state, script, phase, exact=False):
     state.faults = {}
     for number in sorted(script.phases):
-        if number <= phase:
+        if number == phase or (number < phase and not exact):
             for index, faults in script.phases[number].items():
                 state.faults.setdefault(index, []).extend(faults)
     state.memories = {index: SpareMemory(diag.shape_of(state.build, index), faults)
@@ -251,9 +252,9 @@ def script_text(script):
         elif kind == "stuck_fuse":
             state.stuck_fuses.add(step[1])
             lines.append("stuck_fuse %d" % step[1])
-        elif kind in ("reset", "reset_in_load", "refuse_in_load", "trst_in_load"):
+        elif kind in ("reset", "reset_in_load", "refuse_in_load", "trst_in_load", "wrstn_in_load"):
             reset_state(state)
-            lines.append(kind)
+            lines.append(" ".join([kind] + [str(item) for item in step[1:]]))
             lines.append("fuse %d %d %d %d %d" % state.fuse_status)
             lines.append("irq %03x %03x" % (IRQ_FUSE_ERR, state.irq & IRQ_FUSE_ERR))
             for index in sorted(state.segments):
@@ -261,6 +262,9 @@ def script_text(script):
         elif kind == "load":
             load_phase(state, script, step[1])
             lines.append("load %d" % step[1])
+        elif kind == "load_only":
+            load_phase(state, script, step[1], exact=True)
+            lines.append("load_only %d" % step[1])
         elif kind == "ctrl":
             controller, config, repair = step[1], step[2], step[3]
             state.configs[controller] = config
@@ -282,6 +286,13 @@ def script_text(script):
                     mask, abort[0], abort[1], abort[2],
                     " ".join("%04x" % f for f in abort_target(state, abort[0], abort[1]))))
             run(state, lines, selected, repair, abort)
+            lines.append("end_run")
+        elif kind == "run_hold":
+            selected, hold = step[1], step[2]
+            lines.append("run_hold %x %d %s %d %s %s" % (
+                sum(1 << index for index in selected), hold[0], hold[1], hold[2], hold[3],
+                " ".join("%04x" % f for f in abort_target(state, hold[0], hold[1]))))
+            run(state, lines, selected, 1, hold)
             lines.append("end_run")
         elif kind == "program":
             program_fuses(state, lines, step[1] if len(step) > 1 else None)
@@ -472,7 +483,121 @@ def script_list():
         setup((0, 1)) + [("run", [0], 1), ("program_under", ["trst"]), ("run", [1], 1),
                          ("program_under", ["wrstn"]), ("reset_in_load",), ("trst_in_load",),
                          ("run", [0, 1], 0)]))
+
+    # Verify rerun that fails on a spare row cell hidden by a spare column in the spare pass
+    scripts.append(Script(
+        "rep_verify_fail", "an S72 column repaired and fused, then spare row 0 stuck on I/O 0, "
+        "which spare column 1 serves in the spare pass, fails the verify rerun of the next "
+        "repair, and a programming writes nothing",
+        "reduced", {1: {0: [cell(S72, row, 1, 5, 1) for row in (30, 31, 32)],
+                        1: [cell(T128, 90, 1, 100, 1)]},
+                    2: {0: [spare_fault("SRSAF", 0, 0, 1, 0), cell(S72, 200, 0, 44, 0)]}},
+        setup((0, 1)) + [("run", [0, 1], 1), ("program",), ("load", 2), ("run", [0], 1),
+                         ("program",), ("reset",), ("run", [0, 1], 0)]))
+    scripts.append(Script(
+        "rep_verify_fail_t128", "T128 spare row 0 stuck on I/O 0, hidden in the spare pass, "
+        "fails the verify rerun while S72 is repaired, then a programming",
+        "reduced", {1: {0: [cell(S72, 40, 3, 9, 1)],
+                        1: [spare_fault("SRSAF", 0, 0, 0, 1), cell(T128, 200, 0, 77, 1)]}},
+        setup((0, 1)) + [("run", [0, 1], 1), ("program",), ("reset",), ("run", [0, 1], 0)]))
+
+    # Wrapper hold during the repair phase
+    for where, path in (("spare", "wsp"), ("verify", "tap")):
+        scripts.append(Script(
+            "rep_hold_" + where, "WS_SAFE through the %s in the %s step of an S72 repair, then a "
+            "programming" % (path.upper(), "spare pass" if where == "spare" else "verify rerun"),
+            "reduced", {1: {0: [cell(S72, 321, 2, 12, 1)], 1: [cell(T128, 12, 0, 3, 0)]}},
+            setup((0, 1)) + [("run", [1], 1), ("run_hold", [0], (0, where, 300, path)),
+                             ("program",), ("ctrl", 0, MATS, 1), ("run", [0], 1)]))
+
+    # WRSTN of one cluster during the power-on load and during a programming
+    scripts.append(Script(
+        "fuse_wrstn", "WRSTN of cluster 1 during a programming and of cluster 0 during the "
+        "power-on load", "reduced", {1: {0: [cell(S72, 64, 1, 70, 1)],
+                                         1: [cell(T128, 250, 1, 2, 0)]}},
+        setup((0, 1)) + [("run", [0, 1], 1), ("program_under", ["wrstn", 1]),
+                         ("wrstn_in_load", 0), ("wrstn_in_load", 1), ("run", [0, 1], 0)]))
+
+    scripts.append(random_script())
     return scripts
+
+
+# Random fault maps at the top level
+RANDOM_SEED = 4242
+RANDOM_MAPS = {"repaired": 2, "unrepairable": 1}
+DEFECT_WEIGHTS = (("cell", 30), ("row_words", 10), ("column_cells", 10), ("word_line", 8),
+                  ("sense_amp", 4), ("spare_row_cell", 15), ("spare_column_cell", 15),
+                  ("spare_crossing", 8))
+
+
+def random_defect(shape, rng, name):
+    rows = shape.words // shape.mux
+    row, io = rng.randrange(rows), rng.randrange(shape.bits)
+    select, value = rng.randrange(shape.mux), rng.randrange(2)
+    if name == "cell":
+        return [cell(shape, row, select, io, value)]
+    if name == "row_words":
+        return [cell(shape, row, rng.randrange(shape.mux), bit, rng.randrange(2))
+                for bit in rng.sample(range(shape.bits), 3)]
+    if name == "column_cells":
+        return [cell(shape, other, select, io, rng.randrange(2))
+                for other in rng.sample(range(rows), rng.randint(3, 6))]
+    if name == "word_line":
+        return dead_word_line(shape, row)
+    if name == "sense_amp":
+        return [dead_sense_amplifier(io, value)]
+    if name == "spare_row_cell":
+        return [spare_fault("SRSAF", rng.randrange(shape.spare_rows), io, value, select)]
+    if name == "spare_column_cell":
+        return [spare_fault("SCSAF", rng.randrange(shape.spare_columns), row, value, select)]
+    return [spare_fault("SCSAF", rng.randrange(shape.spare_columns),
+                        rows + rng.randrange(shape.spare_rows), value, select)]
+
+
+def random_outcome(shape, faults):
+    memory = SpareMemory(shape, faults)
+    if not rp.batch_fails(memory, MATS):
+        return None
+    blank_segment = fuse.blank_segment(shape)
+    return rp.repair_memory(memory, blank_segment, MATS)
+
+
+def random_maps(shape, rng):
+    """Fault maps of one shape with the wanted numbers of each model result."""
+    wanted = dict(RANDOM_MAPS)
+    maps = []
+    while any(wanted.values()):
+        faults = []
+        for _ in range(rng.choice((1, 1, 2, 2, 3, 4))):
+            names = [name for name, _ in DEFECT_WEIGHTS]
+            weights = [weight for _, weight in DEFECT_WEIGHTS]
+            faults += random_defect(shape, rng, rng.choices(names, weights)[0])
+        outcome = random_outcome(shape, faults)
+        if outcome is None:
+            continue
+        if outcome.result == rp.REPAIRED and not outcome.repairable:
+            raise ValueError("model repaired a map that exhaustive search cannot repair")
+
+        # Keep maps on which the analysis and exhaustive search agree
+        kind = ("repaired" if outcome.result == rp.REPAIRED else
+                "unrepairable" if outcome.result == rp.UNREPAIRABLE and not outcome.repairable
+                else None)
+        if kind and wanted[kind]:
+            wanted[kind] -= 1
+            maps.append(faults)
+    return maps
+
+
+def random_script():
+    rng = random.Random(RANDOM_SEED)
+    s72_maps, t128_maps = random_maps(S72, rng), random_maps(T128, rng)
+    phases = {n + 1: {0: s72_maps[n], 1: t128_maps[n]} for n in range(len(s72_maps))}
+    steps = []
+    for number in phases:
+        steps += [("reset",), ("load_only", number)] + [("ctrl", c, MATS, 1) for c in (0, 1)]
+        steps += [("run", [0, 1], 1)]
+    return Script("rep_random", "random fault maps on S72 and T128 from seed %d, repaired and "
+                  "unrepairable, each from a blank segment" % RANDOM_SEED, "reduced", phases, steps)
 
 
 def ones(bits):
