@@ -97,10 +97,14 @@ task automatic wait_repair_ready(input integer limit);
   start = cycle;
   ready = 1'b0;
   while (!ready && cycle - start < limit) begin
-    apb_read({REG_STATUS, 2'b00}, data, error);
-    if (error) fail("APB read of STATUS answered with PSLVERR");
+    if (bist_path == PATH_APB) begin
+      apb_read({REG_STATUS, 2'b00}, data, error);
+      if (error) fail("APB read of STATUS answered with PSLVERR");
+    end else bist_read(REG_STATUS, data);
     ready = data[STATUS_REPAIR_READY_BIT];
-    if (!ready && func_rst_n === 1'b1 && cycle - func_release_cycle > STATUS_READ_LAG)
+
+    // A scan samples STATUS long before it returns, so only APB bounds the lag
+    if (!ready && bist_path == PATH_APB && func_rst_n === 1'b1 && cycle - func_release_cycle > STATUS_READ_LAG)
       fail($sformatf("func_rst_n released %0d cycles before STATUS.REPAIR_READY", cycle - func_release_cycle));
   end
   if (!ready) fail($sformatf("STATUS.REPAIR_READY not set within %0d cycles of the reset", limit));
@@ -181,12 +185,13 @@ integer script_memories_with_faults[$];
 integer script_transient[$];
 longint script_run_limit;
 
-task automatic script_load(input integer phase);
+task automatic script_load(input integer phase, input bit exact);
   mem_clear_all_faults();
   for (int g = 0; g < 64; g = g + 1) transient_armed[g] = 1'b0;
-  fault_phase = phase;
+  fault_phase = exact ? -phase : phase;
   foreach (script_memories_with_faults[n]) begin
-    note($sformatf("faults of memory %0d up to phase %0d loaded", script_memories_with_faults[n], phase));
+    note($sformatf("faults of memory %0d %s phase %0d loaded", script_memories_with_faults[n], exact ? "of" : "up to",
+                   phase));
     mem_load_faults(script_memories_with_faults[n], script_file);
   end
   foreach (script_transient[n]) transient_armed[script_transient[n]] = 1'b1;
@@ -224,8 +229,8 @@ task automatic script_wait_idle();
 endtask
 
 // Abort once the memory's ports have shown the target for 32 cycles, then DELAY cycles more
-task automatic script_run_abort(input logic [63:0] mask, input integer g, input string step, input integer delay,
-                                input logic [63:0] target);
+task automatic start_and_wait_step(input logic [63:0] mask, input integer g, input string step, input integer delay,
+                                   input logic [63:0] target);
   integer stable;
   longint start;
   for (int c = 0; c < NC; c = c + 1) set_repair_bit(c, 1'b1);
@@ -241,12 +246,86 @@ task automatic script_run_abort(input logic [63:0] mask, input integer g, input 
     else stable = 0;
   end
   if (stable < 32) fail($sformatf("memory %0d never showed the %s step on its repair ports", g, step));
-  else note($sformatf("memory %0d in the %s step at cycle %0d, abort in %0d cycles", g, step, cycle, delay));
+  else note($sformatf("memory %0d in the %s step at cycle %0d, stopped in %0d cycles", g, step, cycle, delay));
   clk_wait(delay);
+endtask
+
+task automatic script_run_abort(input logic [63:0] mask, input integer g, input string step, input integer delay,
+                                input logic [63:0] target);
+  start_and_wait_step(mask, g, step, delay, target);
   bist_write(REG_RUN_CTRL, 32'd1 << RUN_CTRL_ABORT_ALL_BIT);
   script_wait_idle();
   clk_wait(4);
   check_eq($sformatf("test_active of memory %0d after the abort", g), test_active[g], 1'b0);
+endtask
+
+// Load one WIR instruction into a cluster through the TAP or its WSP
+task automatic hold_wir(input string path, input integer c, input [WIR_W-1:0] instruction,
+                        output [WIR_W-1:0] captured);
+  logic [MAX_CLUSTERS*WIR_W-1:0] all_captured;
+  if (path == "tap") begin
+    tap_wir(MAX_CLUSTERS'(1) << c, (MAX_CLUSTERS*WIR_W)'(instruction) << (c * WIR_W), all_captured);
+    captured = all_captured[c*WIR_W+:WIR_W];
+  end else wsp_wir(c, instruction, captured);
+endtask
+
+// WS_SAFE on the memory's cluster once its ports have shown the step. The ports
+// must be back to the segment as read before the run when the aborted
+// controller goes idle (IRQ_STATUS.ABORT on irq) and when the hold ends.
+bit hold_watch_stop;
+
+task automatic script_run_hold(input logic [63:0] mask, input integer g, input string step, input integer delay,
+                               input string path, input logic [63:0] target);
+  logic [SPARE_FIELDS*16-1:0] as_read;
+  logic [WIR_W-1:0] captured;
+  logic [31:0] data;
+  logic [31:0] enable;
+  integer c;
+  bit irq_seen;
+  c = mem_cluster(g);
+  as_read = in_service(port_fields(g));
+  bist_read(REG_IRQ_ENABLE, enable);
+  bist_write(REG_IRQ_ENABLE, 32'd1 << IRQ_ABORT_BIT);
+  start_and_wait_step(mask, g, step, delay, target);
+
+  // Hold and watch the ports until the controller is idle
+  note($sformatf("WS_SAFE on cluster %0d through the %s", c, path == "tap" ? "TAP" : "WSP"));
+  hold_watch_stop = 1'b0;
+  irq_seen = 1'b0;
+  fork
+    hold_wir(path, c, WIR_SAFE, captured);
+    begin
+      while (!hold_watch_stop) begin
+        @(posedge clk);
+        if (irq === 1'b1 && !irq_seen) begin
+          irq_seen = 1'b1;
+          note($sformatf("irq at cycle %0d, repair ports of memory %0d 0x%016h", cycle, g, in_service(port_fields(g))));
+          check_eq($sformatf("repair ports of memory %0d when the held controller is idle", g), in_service(port_fields(g)),
+                   as_read);
+        end
+      end
+    end
+    begin
+      clk_wait(20);
+      script_wait_idle();
+      clk_wait(4);
+      hold_watch_stop = 1'b1;
+    end
+  join
+  if (!irq_seen) fail("irq never rose for the aborted controller");
+  bist_read(controller_register(c, CREG_CTRL_STATUS), data);
+  note($sformatf("controller %0d CTRL_STATUS 0x%08h under the hold", c, data));
+  check_eq($sformatf("CTRL_STATUS.WRAPPER_ABORT of controller %0d", c), data[CSTAT_WRAPPER_ABORT_BIT], 1'b1);
+  check_eq($sformatf("test_active of memory %0d under the hold", g), test_active[g], 1'b1);
+
+  // Release the hold; the ports must not move as isolation ends
+  check_eq($sformatf("repair ports of memory %0d before the hold ends", g), in_service(port_fields(g)), as_read);
+  hold_wir(path, c, WIR_BYPASS, captured);
+  check_eq("WIR captured under the hold", captured, WIR_SAFE);
+  clk_wait(10);
+  check_eq($sformatf("test_active of memory %0d after the hold", g), test_active[g], 1'b0);
+  check_eq($sformatf("repair ports of memory %0d after the hold", g), in_service(port_fields(g)), as_read);
+  bist_write(REG_IRQ_ENABLE, enable);
 endtask
 
 // Every fail cell of the model is on a row or an I/O that a spare in service serves
@@ -383,6 +462,33 @@ task automatic trst_in_load();
   jtag_reset_tms();
   jtag_dr(32, '0, out);
   check_eq("IDCODE after trst_n during the power-on load", out[31:0], IDCODE);
+  wait_repair_ready(5000);
+endtask
+
+// WRSTN of one cluster once the power-on load has read eight words, then WIR and
+// a register read through that WSP right after it
+task automatic wrstn_in_load(input integer c);
+  logic [WIR_W-1:0] captured;
+  logic [31:0] data;
+  bit error;
+  integer target;
+  longint start;
+  core_reset(4);
+  target = u_efuse.reads + 8;
+  start = cycle;
+  while (u_efuse.reads < target && cycle - start < 2000) @(posedge clk);
+  if (u_efuse.reads < target) fail("power-on load read fewer than eight eFuse words");
+  check_eq("func_rst_n during the power-on load", func_rst_n, 1'b0);
+  note($sformatf("WRSTN of cluster %0d after %0d eFuse reads of the power-on load", c, u_efuse.reads - target + 8));
+  wsp_reset(c);
+  wsp_wir(c, WIR_REGACC, captured);
+  check_eq($sformatf("WIR of cluster %0d captured after WRSTN during the power-on load", c), captured, WIR_BYPASS);
+  note($sformatf("WIR access through WSP %0d done at cycle %0d, func_rst_n %0d", c, cycle, func_rst_n));
+  wdr_access(PATH_WSP, c, 1'b0, REG_ID, 32'd0, data, error);
+  check_eq("ERROR of an ID read through the WSP after WRSTN", error, 1'b0);
+  check_eq("ID read through the WSP after WRSTN", data, REG_ID_VALUE);
+  note($sformatf("ID read through WSP %0d done at cycle %0d, func_rst_n %0d", c, cycle, func_rst_n));
+  wsp_wir(c, WIR_BYPASS, captured);
   wait_repair_ready(5000);
 endtask
 
@@ -582,8 +688,8 @@ task automatic program_with_traffic(input integer memories[$]);
   end
 endtask
 
-// trst_n or WRSTN of cluster 0 during a programming, then an access in the first cycle after it
-task automatic program_under(input string domain);
+// trst_n or WRSTN of one cluster during a programming, then an access in the first cycle after it
+task automatic program_under(input string domain, input integer c);
   logic [JTAG_MAX-1:0] out;
   logic [WIR_W-1:0] captured;
   integer target;
@@ -599,9 +705,9 @@ task automatic program_under(input string domain);
     jtag_dr(32, '0, out);
     check_eq("IDCODE after trst_n during programming", out[31:0], IDCODE);
   end else begin
-    note("WRSTN of cluster 0 during programming");
-    wsp_reset(0);
-    wsp_wir(0, WIR_BYPASS, captured);
+    note($sformatf("WRSTN of cluster %0d during programming", c));
+    wsp_reset(c);
+    wsp_wir(c, WIR_BYPASS, captured);
     check_eq("WIR captured after WRSTN during programming", captured, WIR_BYPASS);
   end
   wait_fuse_idle(200000);
@@ -622,7 +728,8 @@ task automatic script_step(input string line);
       note("core reset and power-on load");
       pulse_core_reset();
     end
-    "load": script_load(tokens[1].atoi());
+    "load": script_load(tokens[1].atoi(), 1'b0);
+    "load_only": script_load(tokens[1].atoi(), 1'b1);
     "ctrl": repair_configure(tokens[1].atoi(), tokens[2].atoi(), tokens[3].atoi(), tokens[4].atoi(), tokens[5].atoi() != 0);
     "run": begin
       if (tokens[2] == "1") note($sformatf("run of memories 0x%s with repair", tokens[1]));
@@ -661,7 +768,13 @@ task automatic script_step(input string line);
       note("fuse programming beside functional traffic");
       program_with_traffic(memories);
     end
-    "program_under": program_under(tokens[1]);
+    "program_under": program_under(tokens[1], tokens.size() > 2 ? tokens[2].atoi() : 0);
+    "wrstn_in_load": wrstn_in_load(tokens[1].atoi());
+    "run_hold": begin
+      for (int s = 0; s < SPARE_FIELDS; s = s + 1) target[16*s+:16] = tokens[6+s].atohex();
+      note($sformatf("repair of memory %s held in its %s step", tokens[2], tokens[3]));
+      script_run_hold(tokens[1].atohex(), tokens[2].atoi(), tokens[3], tokens[4].atoi(), tokens[5], target);
+    end
     "run_abort": begin
       for (int s = 0; s < SPARE_FIELDS; s = s + 1) target[16*s+:16] = tokens[5+s].atohex();
       note($sformatf("repair of memory %s aborted in its %s step", tokens[2], tokens[3]));
@@ -749,6 +862,7 @@ task automatic test_repair_script();
     fail("no +SCRIPT=file given");
     return;
   end
+  bist_use_path();
   script_run_file(file);
 endtask
 

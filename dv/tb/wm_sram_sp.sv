@@ -451,7 +451,7 @@ module wm_sram_sp #(
   // Read the lines 'fault MEM KIND ADDR BIT VALUE TRIGGER OTHER_ADDR OTHER_BIT TIME'
   // of this memory from a scenario file, or only clear the list. Loading starts
   // the memory afresh. Lines after a 'phase N' record load only when N is at
-  // most the phase asked for.
+  // most the phase asked for, or only when N equals it if the phase is negated.
   task automatic load_faults(input string file, input bit clear, input integer phase);
     integer line_phase;
     integer fd;
@@ -480,7 +480,7 @@ module wm_sram_sp #(
           if ($sscanf(line, "phase %d", n) == 1) line_phase = n;
           n = $sscanf(line, "fault %d %s %h %d %d %d %h %d %d", index, kind, address, bit_index, value, trigger,
                       other_address, other_bit, cycles);
-          if (n == 9 && index == GLOBAL_INDEX && line_phase <= phase)
+          if (n == 9 && index == GLOBAL_INDEX && (phase < 0 ? line_phase == -phase : line_phase <= phase))
             if (!add_fault(kind, address, bit_index, value, trigger, other_address, other_bit, cycles)) begin
               $display("[%0t] ERROR: memory %0d cannot take fault line: %s", $time, GLOBAL_INDEX, line);
               tb_top.errors = tb_top.errors + 1;
