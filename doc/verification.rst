@@ -136,15 +136,19 @@ Cover points
        back to back in fast-row order, a dead sense amplifier with a dead word
        line, a bad spare row, spare rows with different crossing I/Os, CAM
        overflow in mid-element, a fail that does not reproduce, abort in the
-       spare pass and in the verify rerun, two failing memories of one batch,
-       functional traffic beside a repair phase
+       spare pass and in the verify rerun, WS_SAFE through a WSP in the spare
+       pass and through the TAP in the verify rerun, a failed verify rerun on
+       S72 (over a fused spare column) and on T128, two failing memories of one
+       batch, functional traffic beside a repair phase, a repair run entirely
+       over the TAP's WDR_REG and over a WSP, random fault maps on S72 and T128
    * - fuses
      - two insertions with a supersede and a power-on load, ``rst_n`` in
        mid-programming, no room, a bit that fails to blow, bad-parity, torn and
        impossible records at power-on, refused requests during the power-on
        load, a run and a programming, functional traffic beside a programming,
-       ``trst_n`` and WRSTN during a programming, ``rst_n`` and ``trst_n``
-       during the power-on load
+       ``trst_n`` and WRSTN during a programming, ``rst_n``, ``trst_n`` and
+       WRSTN during the power-on load, a programming after a failed verify
+       rerun and after a wrapper hold, writing no record for that memory
    * - targets
      - test time on every shape, repair time of every repair script,
        detection of the strongest algorithm per shape
@@ -194,15 +198,35 @@ The model's analysis takes the orders and assignments in the order the
 specification gives, and its result is checked against the exhaustive search
 and the repair rules of the repair analysis model before it is written.
 
+The verify rerun fails only on a defect that the spare pass cannot see. Spare
+row 0 is given a stuck cell on an I/O that a test-mapped spare column serves in
+the spare pass, and a main-array cell then makes the analysis place that spare
+row, so the rerun reads the stuck cell.
+
+``rep_random.txt`` holds fault maps drawn from a fixed seed by
+``repair_cases.py``. Each map has one to four defects (cells, cells of one row
+or one column, a dead word line or sense amplifier, and stuck cells in the
+spare rows, the spare columns and their crossings) and starts from a blank
+segment after a core reset. The generator keeps two repaired maps and one
+unrepairable map per shape, drawn in order, and only maps on which the ordered
+analysis and the exhaustive search agree. A map that the ordered analysis
+repairs but the search cannot is an error of the generator.
+
+The ``repair_tap`` and ``repair_wsp`` tests run ``rep_single.txt`` with every
+register access, the REPAIR_READY polls included, through WDR_REG of the TAP or
+of one WSP.
+
 Not yet covered
 ===============
 
-* Repair through the TAP or a WSP register path, and a wrapper hold during a
-  repair phase.
-* WRSTN during the power-on load, and any reset during a REPAIR_SEL read.
-* A verify rerun that fails (outcome 4), which needs a fault that the main
-  pass misses and the verify rerun finds.
+* Any reset during a REPAIR_SEL read.
+* A wrapper hold during the main pass or between sub-runs, and WS_CLAMP or
+  WS_INTEST as the hold.
+* A register read through WDR_REG that is still pending when a WRSTN of the
+  same cluster arrives during the power-on load. On the reduced build the load
+  ends before the read's first scan completes.
 * Fuse programming of a full default build, and a record that ends past bit
   2,047.
-* Random fault maps at the top level. Random maps are checked at the unit
-  level against the BIRA target.
+* Random fault maps from a segment with used spares at the top level, and
+  maps that the ordered analysis misses while exhaustive search repairs them.
+  Both are checked at the unit level, where the BIRA target is measured.
