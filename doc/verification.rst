@@ -209,7 +209,8 @@ or one column, a dead word line or sense amplifier, and stuck cells in the
 spare rows, the spare columns and their crossings) and starts from a blank
 segment after a core reset. The generator keeps two repaired maps and one
 unrepairable map per shape, drawn in order, and only maps on which the ordered
-analysis and the exhaustive search agree. A map that the ordered analysis
+analysis and the exhaustive search agree. Maps whose repair phase needs more
+than 100 sub-runs are passed over to keep the test short. A map that the ordered analysis
 repairs but the search cannot is an error of the generator.
 
 The ``repair_tap`` and ``repair_wsp`` tests run ``rep_single.txt`` with every

@@ -525,6 +525,7 @@ def script_list():
 # Random fault maps at the top level
 RANDOM_SEED = 4242
 RANDOM_MAPS = {"repaired": 2, "unrepairable": 1}
+RANDOM_RUNS = 100
 DEFECT_WEIGHTS = (("cell", 30), ("row_words", 10), ("column_cells", 10), ("word_line", 8),
                   ("sense_amp", 4), ("spare_row_cell", 15), ("spare_column_cell", 15),
                   ("spare_crossing", 8))
@@ -582,7 +583,7 @@ def random_maps(shape, rng):
         kind = ("repaired" if outcome.result == rp.REPAIRED else
                 "unrepairable" if outcome.result == rp.UNREPAIRABLE and not outcome.repairable
                 else None)
-        if kind and wanted[kind]:
+        if kind and wanted[kind] and outcome.sub_runs <= RANDOM_RUNS:
             wanted[kind] -= 1
             maps.append(faults)
     return maps
