@@ -11,7 +11,7 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_mutants  # noqa: E402
 
-UNITS = ("access", "core", "bist", "collar")
+UNITS = ("access", "core", "bist", "collar", "repair")
 SEED = "wisent-mbist mutants"
 
 SKIP_START = re.compile(
