@@ -125,12 +125,6 @@ Cover points
      - functional traffic on every shape, SECDED correction and detection, a
        T128 same-address read and write, a run beside functional traffic,
        ``tck`` stopped in mid-shift during a run
-   * - Lean variant
-     - IDCODE and BUILD, the Full-only registers answering as unmapped,
-       CFG.REPAIR, REPAIR_READY and ``func_rst_n`` after reset, built-in and
-       user programs, stop-on-fail and readout, SECDED INTEST, the wrapper modes
-       and OpenOCD over the TAP and the WSPs, each reset alone during a run with
-       an access right after it
    * - repair
      - a single cell on S72 and T128, three cells in one S72 row, a column read
        back to back in fast-row order, a dead sense amplifier with a dead word
@@ -145,6 +139,12 @@ Cover points
        load, a run and a programming, functional traffic beside a programming,
        ``trst_n`` and WRSTN during a programming, ``rst_n`` and ``trst_n``
        during the power-on load
+   * - Lean variant
+     - IDCODE and BUILD, the Full-only registers answering as unmapped,
+       CFG.REPAIR, REPAIR_READY and ``func_rst_n`` after reset, built-in and
+       user programs, stop-on-fail and readout, SECDED INTEST, the wrapper modes
+       and OpenOCD over the TAP and the WSPs, each reset alone during a run with
+       an access right after it
    * - targets
      - test time on every shape, repair time of every repair script,
        detection of the strongest algorithm per shape

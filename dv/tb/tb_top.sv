@@ -872,7 +872,9 @@ module tb_top;
   // the named test and sets found, or leaves found clear for another file.
 `include "tests_access.svh"
 `include "tests_bist.svh"
+`ifndef WM_LEAN
 `include "tests_repair.svh"
+`endif
 
   // Idle inputs
   initial begin

@@ -1146,7 +1146,8 @@ module wm_mbist_core (
       .NC      (NC),
       .NM      (NM),
       .CL_SHAPE(CL_SHAPE),
-      .CL_MEMS (CL_MEMS)
+      .CL_MEMS (CL_MEMS),
+      .FULL    (FULL)
   ) u_sched (
       .clk             (clk),
       .rst_n           (srst_n),
