@@ -542,6 +542,7 @@ module wm_mbist_core (
         wire                    sp_x;
         wire                    sp_y;
         wire [      MAX_DW-1:0] iosel;
+        wire [      MAX_DW-1:0] iosel_n = ~iosel;
         wire [    MAX_MEMS-1:0] ret_fail;
         wire [        NMEM-1:0] spine_ret_fail;
         wire [ NMEM*WORD_W-1:0] tap_word;
@@ -709,7 +710,7 @@ module wm_mbist_core (
 
         // Drop issue bits the shape does not use
         if (DW < MAX_DW) begin : g_iosel_pad
-          wire [MAX_DW-DW-1:0] iosel_unused = iosel[MAX_DW-1:DW];
+          wire [MAX_DW-DW-1:0] iosel_unused = iosel[MAX_DW-1:DW] & iosel_n[MAX_DW-1:DW];
         end
 
         if (AW < MAX_AW) begin : g_addr_pad
@@ -747,6 +748,7 @@ module wm_mbist_core (
                 .sp_word      (tap_word[m*WORD_W+:WORD_W]),
                 .col_index    (m[CMD_IDX_W-1:0]),
                 .iosel        (iosel[DW-1:0]),
+                .iosel_n      (iosel_n[DW-1:0]),
                 .hold_safe    (hold_modes[0]),
                 .hold_clamp   (hold_modes[1]),
                 .hold_intest  (hold_modes[2]),
@@ -798,6 +800,7 @@ module wm_mbist_core (
                 .sp_word    (tap_word[m*WORD_W+:WORD_W]),
                 .col_index  (m[CMD_IDX_W-1:0]),
                 .iosel      (iosel[DW-1:0]),
+                .iosel_n    (iosel_n[DW-1:0]),
                 .hold_safe  (hold_modes[0]),
                 .hold_clamp (hold_modes[1]),
                 .hold_intest(hold_modes[2]),
@@ -832,6 +835,7 @@ module wm_mbist_core (
                 .sp_word    (tap_word[m*WORD_W+:WORD_W]),
                 .col_index  (m[CMD_IDX_W-1:0]),
                 .iosel      (iosel[DW-1:0]),
+                .iosel_n    (iosel_n[DW-1:0]),
                 .hold_safe  (hold_modes[0]),
                 .hold_clamp (hold_modes[1]),
                 .hold_intest(hold_modes[2]),
