@@ -99,7 +99,7 @@ make lint test elab mutants
 | worst setup and hold slack, tck, slow corner, after placement and buffering | +5,499 ps / +68 ps | 0 | `make pnr`, step `3_4_place_resized` |
 | tests | 53 passed, 0 failed | all pass | `make test` |
 | CI on two cores from a clean clone | 13 min 8 s | about 10 min | `.ci/run` |
-| mutants, deliberate one-line test bugs applied to copies | 19 killed, 1 proved equivalent, of 20 | all killed, at most two waived | `make mutants` |
+| mutants, deliberate one-line test bugs applied to copies | 27 killed, 3 proved equivalent, of 30 | all killed, at most two waived | `make mutants` |
 
 Test time is counted from the first cycle a macro port of the cluster carries a
 test read or write to the rise of `irq` for the controller's DONE, on the reduced
@@ -177,11 +177,14 @@ Each line gives an open point and its reason.
   switches to the stimulus only after the synchronized mode reaches it.
 - A WDR_REG scan without a capture cannot see that it was refused. Such scans are
   never issued while an access is pending, but the user gets no refusal bit.
-- CI takes 13 min 8 s on two cores from a clean clone (`make test` 353 s with
-  three cold Verilator builds, `make mutants` 428 s), against an aim of about ten
-  minutes.
-- The mutant table holds 20 of the 30 rows so far, 12 of them in control logic.
-  The remaining rows are drawn for the units still to be built.
+- CI took 13 min 8 s on two cores from a clean clone with 20 mutant rows
+  (`make test` 353 s with three cold Verilator builds, `make mutants` 428 s),
+  against an aim of about ten minutes. With 30 rows, `make mutants` alone takes
+  28 min 46 s on two cores when it also builds its four test binaries cold, and
+  about 17 min when they are built. Every mutant copy rebuilds its test binary.
+- The mutant table holds 30 rows, 18 of them in control logic rather than 15.
+  Each draw of an odd count gives its extra row to control, and two of the three
+  rows that left the table were datapath rows.
 
 ## Layout
 
