@@ -3,6 +3,7 @@
 rtl/common/wm_sync2.v
 rtl/common/wm_rst_sync.v
 rtl/common/wm_clk_gate.v
+rtl/common/wm_latch_reg.v
 // access
 rtl/access/wm_tap.v
 rtl/access/wm_wsp_net.v
