@@ -1523,6 +1523,7 @@ end
 
 task automatic run_access_test(input string name, output bit found);
   integer index;
+  bist_defaults();
   case (name)
     "tap_idcode": index = 0;
     "tap_bypass": index = 1;

@@ -133,11 +133,11 @@ make lint test elab mutants
 | standard-cell area, Lean default, run that keeps the hierarchy | 6,457 um2 | none | `make synth` |
 | worst setup slack, clk 2.22 ns, slow corner, before placement | -809 ps | 0 | `make synth` |
 | worst setup slack, tck 20 ns, before placement | +5,551 ps | 0 | `make synth` |
-| worst setup and hold slack, clk, slow corner, after placement, Full default without the repair units | +30 ps / +67 ps | 0 | `make pnr`, step `3_4_place_resized` |
-| worst setup and hold slack, tck, slow corner, after placement, same layout | +5,499 ps / +68 ps | 0 | `make pnr`, step `3_4_place_resized` |
-PNR_ROW| tests | TESTS_RESULT | all pass | `make test` |
+| worst setup and hold slack, clk, slow corner, after placement | -0.6 ps (1 endpoint) / +54.5 ps | 0 | `make pnr` (`3_place`) |
+| worst setup and hold slack, tck, slow corner, after placement | +5,496 ps / +67.6 ps | 0 | `make pnr` (`3_place`) |
+| tests | TESTS_RESULT | all pass | `make test` |
 | CI from a clean clone | CI_RESULT | about 10 min | `.ci/run` |
-| mutants, deliberate one-line test bugs applied to copies | MUTANTS_RESULT | all killed, at most two waived | `make mutants` |
+| mutants, deliberate one-line test bugs applied to copies | 27 killed, 3 proved equivalent, of 30 | all killed, at most two waived | `make mutants` |
 
 Test time is counted from the first cycle a macro port of the cluster carries a
 test read or write to the rise of `irq` for the controller's DONE, on the reduced
@@ -183,10 +183,13 @@ One collar measures 69.3 um2 on S72 (plus 75.0 um2 for its SECDED pair),
 56.7 um2 on T128 and 21.5 um2 on S32. The three repair sequencers take 228 um2
 of the controller row.
 
-The slack after placement was taken on a layout of the Full default without the
-repair units, with both clocks ideal, before the clock tree. No endpoint failed
-at the slow corner. The program store latches borrow time from their open phase
-and report a slack of zero.
+The slack after placement is taken on the Full default with every unit, with
+both clocks ideal, before the clock tree. One endpoint fails at the slow corner,
+by 0.6 ps: the combinational path from `m72_dout` through the SECDED decoder to
+`f72_ded`, which the port constraints give 220 ps in and 900 ps out. A layout of
+the same build without the repair units had no failing endpoint (+30 ps). The
+program store latches borrow time from their open phase and report a slack of
+zero.
 
 ## Known issues
 
@@ -205,7 +208,10 @@ Each line gives an open point and its reason.
 - Timing before placement misses at 2.22 ns on unbuffered nets. The worst clk
   paths run from the hold synchronizers and the fuse controller's isolation into
   `test_active` and the T128 macro ports (277 loads), and from the registered
-  INTEST select through 136 loads and the S72 decoder. PNR_NOTE
+  INTEST select through 136 loads and the S72 decoder. After placement and
+  buffering one endpoint still fails by 0.6 ps, the functional path from
+  `m72_dout` through the SECDED decoder to `f72_ded`. No clock tree, route or
+  fast-corner figure exists yet.
 - The BIRA misses a cover that needs a spare only to serve a crossing line. It
   repairs 98.3% of the S72 and 88.7% of the T128 maps with spare defects.
 - The spare pass cannot read a spare row's cells at the I/Os that spare columns
@@ -237,8 +243,17 @@ Each line gives an open point and its reason.
   switches to the stimulus only after the synchronized mode reaches it.
 - A WDR_REG scan without a capture cannot see that it was refused. Such scans are
   never issued while an access is pending, but the user gets no refusal bit.
-CI_NOTE
-MUTANT_NOTE
+- CI misses its aim of about ten minutes. `make mutants` rebuilds a test binary
+  for every mutant copy, and with 30 rows it took 28 min 46 s on two cores with
+  cold builds. The figure in the table above is the last `.ci/run`.
+- The mutant table holds 30 rows, 18 of them in control logic rather than 15.
+  Each draw of an odd count gives its extra row to control, and two of the three
+  rows that left the table (their lines are gone) were datapath rows.
+- Mutants m011, m023 and m031 survive every test because they are equivalent.
+  `make mutants` proves each with `scripts/prove_equivalent.py`, a k-induction
+  over a miter of the original and the mutated module from reset. eqy alone
+  cannot show them, because the mutated value differs from the original in
+  states that never read it.
 
 ## Layout
 
