@@ -135,8 +135,8 @@ make lint test elab mutants
 | worst setup slack, tck 20 ns, before placement | +5,551 ps | 0 | `make synth` |
 | worst setup and hold slack, clk, slow corner, after placement | -0.6 ps (1 endpoint) / +54.5 ps | 0 | `make pnr` (`3_place`) |
 | worst setup and hold slack, tck, slow corner, after placement | +5,496 ps / +67.6 ps | 0 | `make pnr` (`3_place`) |
-| tests | TESTS_RESULT | all pass | `make test` |
-| CI from a clean clone | CI_RESULT | about 10 min | `.ci/run` |
+| tests | 106 passed, 0 failed | all pass | `make test` |
+| CI from a clean clone with an empty HOME, eight cores | 22 min 4 s (lint 20 s, test 591 s, elab 36 s, mutants 677 s) | about 10 min | `.ci/run` |
 | mutants, deliberate one-line test bugs applied to copies | 27 killed, 3 proved equivalent, of 30 | all killed, at most two waived | `make mutants` |
 
 Test time is counted from the first cycle a macro port of the cluster carries a
@@ -243,9 +243,9 @@ Each line gives an open point and its reason.
   switches to the stimulus only after the synchronized mode reaches it.
 - A WDR_REG scan without a capture cannot see that it was refused. Such scans are
   never issued while an access is pending, but the user gets no refusal bit.
-- CI misses its aim of about ten minutes. `make mutants` rebuilds a test binary
-  for every mutant copy, and with 30 rows it took 28 min 46 s on two cores with
-  cold builds. The figure in the table above is the last `.ci/run`.
+- CI misses its aim of about ten minutes: 22 min 4 s on eight cores. `make
+  mutants` rebuilds a test binary for every mutant copy, and with 30 rows it took
+  28 min 46 s alone on two cores with cold builds.
 - The mutant table holds 30 rows, 18 of them in control logic rather than 15.
   Each draw of an odd count gives its extra row to control, and two of the three
   rows that left the table (their lines are gone) were datapath rows.
