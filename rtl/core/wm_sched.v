@@ -190,12 +190,12 @@ module wm_sched (
 
         // Map the repair outcome of one memory to its result
         wire checked_s = (state_q == ST_RUN) & ctrl_checked[c];
-        wire [3:0] report_mem_s = ctrl_report_data[c*RSTAT_W+RSTAT_MEM_LSB+:4];
+        wire [CMD_IDX_W-1:0] report_mem_s = ctrl_report_data[c*RSTAT_W+RSTAT_MEM_LSB+:CMD_IDX_W];
         wire [OUTCOME_W-1:0] outcome_s = ctrl_report_data[c*RSTAT_W+RSTAT_OUTCOME_LSB+:OUTCOME_W];
         wire report_s = (state_q == ST_RUN) & ctrl_report[c];
         wire not_reproduced_s = outcome_s == OUTCOME_NOT_REPRODUCED;
         wire status_unused_s = |{ctrl_report_data[c*RSTAT_W+RSTAT_OUTCOME_LSB+OUTCOME_W+:1],
-            ctrl_report_data[c*RSTAT_W+RSTAT_NEW_LSB+:12]};
+            ctrl_report_data[c*RSTAT_W+RSTAT_NEW_LSB+:3*MAX_SPARES]};
         reg [RES_STORE_W-1:0] report_result_s;
 
         always @(*) begin
