@@ -394,7 +394,9 @@ ends. A blown bit reads as one and an intact bit as zero.
 
 The programmed pulse length is 8 cycles. The fuse controller waits for
 ``efuse_busy`` to fall before the next read or pulse, and the testbench's model
-checks that no blown bit is programmed again.
+checks that no blown bit is programmed again. ``efuse_pgm`` and ``efuse_rd`` are
+gated with ``rst_n``, so they fall as soon as ``rst_n`` is asserted, without
+waiting for a ``clk`` edge, and stay low throughout the reset.
 
 Per-memory port groups
 ----------------------
@@ -547,15 +549,16 @@ Collar isolation
 
 A memory is isolated while its collar is enabled for a run (see `Spine op word`_),
 while its cluster is held by its wrapper (WS_SAFE, WS_CLAMP or WS_INTEST in
-effect), or while the fuse controller accesses its repair segment. While a
-memory is isolated:
+effect), or while fuse programming or a REPAIR_SEL read accesses its repair
+segment. The power-on load isolates no memory (`Power-on repair and
+func_rst_n`_). While a memory is isolated:
 
 * ``test_active`` is high,
 * the functional read data and the S72 error flags hold 0,
 * functional requests are dropped,
 * the macro port carries only test operations, or under a wrapper hold the
   values given in `Wrapper boundary register`_, and is disabled during a
-  segment access of the fuse controller.
+  segment access of fuse programming or a REPAIR_SEL read.
 
 SECDED code
 -----------
@@ -835,7 +838,8 @@ WDR_REG is 44 bits long. A request is shifted in as follows.
      - CAPTURED, 1
    * - 32:1
      - write data
-     - read data of the last access (0 after a write)
+     - read data of the last access (0 after a write, and 0 whenever ERROR
+       is set)
    * - 33
      - word address bit 0
      - ERROR of the last access
@@ -1099,7 +1103,19 @@ Controller ``c`` (cluster ``c``) has its registers at ``0x100 + 0x40*c``.
 Protection B refuses a write while that controller is busy. Protection R refuses
 a write unless the controller is stopped (DIAG_STATUS.STOPPED) and no readout
 sweep is running. A DIAG_MAP read
-of an empty FIFO returns 0 and pops nothing.
+of an empty FIFO returns 0 and pops nothing. Offsets +0x2C to +0x3C of every
+controller block are unmapped.
+
+The register block of a controller that the build does not have (``c`` equal to
+or above NUM_CLUSTERS) answers like that of an idle controller with no fields.
+Every register reads 0 without an error, and a DIAG_MAP read pops nothing. A
+write to CFG, PAUSE, DIAG_START or STOP_AT is accepted and has no effect. A
+write to READOUT_CTRL is refused, because that controller is never stopped,
+and a write to DIAG_MAP or a read-only register is refused as for any
+controller. The
+controller's bits in RUN_CTRL, STATUS, IRQ_STATUS and IRQ_ENABLE read 0 and
+ignore writes. APB and WDR_REG get the same answers, a refusal showing as
+PSLVERR or as ERROR.
 
 CTRL_STATUS.STATE: 0 idle, 1 admitting, 2 setup, 3 running, 4 pause, 5 drain,
 6 stopped, 7 repair phase.
@@ -1135,7 +1151,9 @@ registered ``prdata`` and ``pslverr``. The read-data register has no reset, to
 save the reset flops, and loads at the grant of every access. So ``prdata`` is
 unknown until the first access and is defined only when ``pready`` completes a
 read. PSLVERR answers an unmapped address, a write with ``pstrb`` other than ``4'hF``, a write to an RO register, a refused
-write and a refused start. While ``rst_n`` is asserted, and until its
+write and a refused start. A read is answered with PSLVERR only for an unmapped
+address, and its ``prdata`` is then 0. With a write, ``prdata`` carries no
+defined value, whether or not PSLVERR is set. While ``rst_n`` is asserted, and until its
 synchronized release, ``pready`` is low. A transfer that is in its access phase
 then waits and completes once the core is out of reset.
 
@@ -1613,7 +1631,7 @@ Error table
      - skipped, SKIPPED set, decoding goes on
    * - record naming a memory without spares
      - skipped, BAD_INDEX and FUSE_ERR set, decoding goes on
-   * - ``rst_n`` during fuse programming
+   * - ``rst_n`` during fuse programming, also in mid-pulse
      - at most one torn record, skipped by later decodes
 
 Power-on repair and func_rst_n
@@ -1627,8 +1645,18 @@ the same cycle. ``func_rst_n`` is released in every case, whatever the fuse
 contents, so a bad fuse never hangs boot. A run start before REPAIR_READY is
 refused with RUN_ERR 2, and FUSE_CTRL and REPAIR_SEL writes are refused.
 
-While ``func_rst_n`` is low the memories' users are held, so the power-on load
-writes every segment without further isolation. The load reads the 64 words
+The power-on load writes the segments without isolating the memories, because
+``func_rst_n`` already holds their users. ``test_active`` stays low for the
+clearing pass and for every segment access of the load, and the collars pass
+functional requests to the macros as in functional use. The repair ports of
+every repairable memory can change at any rising edge of ``clk`` from the
+assertion of ``rst_n`` to the rise of ``func_rst_n``, and hold from then on
+until the memory is next isolated. You must keep every user of the memories in
+reset with ``func_rst_n``, or otherwise quiet, until ``func_rst_n`` rises. A
+wrapper hold raises ``test_active`` of its cluster's memories during the load as
+at any other time.
+
+The load reads the 64 words
 one after another and decodes each record one bit per cycle. It then applies a
 record with good parity by one chain access, which reads the old segment and
 writes the merged one. From the synchronized release of ``rst_n`` to the rise of
@@ -1687,8 +1715,8 @@ cluster's memory order. A segment holds one field per spare, spare rows first:
 A segment is ``L`` bits long, 44 on S72 and 31 on T128. Its fields drive the
 memory's repair ports directly: ``rr_valid[k]`` and ``rr_addr[k]`` from spare row
 ``k``, ``cr_valid[j]`` and ``cr_io[j]`` from spare column ``j``. The ports change
-only while the memory is isolated (`Collar isolation`_), at the rising edge of
-``clk``, and stay static otherwise.
+only at the rising edge of ``clk``, while the memory is isolated (`Collar
+isolation`_) or while ``func_rst_n`` is low, and stay static otherwise.
 
 A field whose VALID is clear is out of service whatever its other bits hold. Two
 such states are named:
@@ -1735,7 +1763,10 @@ only by a wrapper hold (`Collar isolation`_) is never the target of an access.
 After ``rst_n`` the chain clears every segment by shifting zeros through all of
 them, ``N*L`` cycles for ``N`` memories, while ``func_rst_n`` is still low.
 Every access waits for it. Reset clears the VALID bits at once, so no repair port
-is driven valid while ``rst_n`` is asserted.
+is driven valid while ``rst_n`` is asserted. The other bits are not reset, so
+during the clearing pass the repair ports carry the shifting bits, and a
+``rr_valid`` or ``cr_valid`` port can be high for some cycles before its
+segment holds zeros.
 
 Each repairable memory also has a pending flag outside its segment, set when a
 write leaves a field with VALID and PENDING set and cleared when a write leaves
@@ -2024,7 +2055,32 @@ programmed. FUSE_STATUS.USED gives the append point after programming, or after
 the power-on decode.
 
 A reset during programming leaves at most one torn record, which the next
-decode skips, and the next programming appends beyond it.
+decode skips, and the next programming appends beyond it. A ``rst_n`` that is
+asserted during a program pulse cuts the pulse short, and whether that bit
+blows depends on the macro. The block makes no assumption about it, and either
+outcome decodes safely:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit of the cut pulse
+     - reads 1 afterwards
+     - reads 0 afterwards
+   * - START
+     - torn record, skipped
+     - no record there, the next programming starts its record at that bit
+   * - INDEX, MASK, ADDRESS or PARITY
+     - torn record, skipped
+     - torn record, skipped
+   * - COMMIT
+     - complete record, applied by the power-on load, because COMMIT is pulsed
+       only after the record has read back correctly
+     - torn record, skipped
+
+A bit that reads 0 counts as intact, so a later programming may pulse it again.
+The reset clears every segment, PENDING bits included, and the power-on load
+rebuilds the segments from the committed records alone, so the spares of a torn record are lost until
+a later run with repair finds them again.
 
 Lean variant
 ============
