@@ -1682,8 +1682,8 @@ Memories of the S72 and T128 shapes carry spare rows and spare columns
 (`Memory shapes`_). A run whose controller has CFG.REPAIR set finds the failing
 cells of every failing memory, chooses spares for them, writes them into the
 memory's repair segment and proves the repair by a rerun. Fuse programming
-later makes the proven spares permanent. Clusters of a shape without spares
-ignore CFG.REPAIR.
+later makes the proven spares permanent. CFG.REPAIR of a cluster whose shape
+has no spares reads 0 and ignores writes.
 
 Repair segments and repair ports
 --------------------------------
@@ -1756,9 +1756,11 @@ target's repair ports carry shifting values and end out of service. In the
 second ``L`` cycles the window shifts back into the segment, and the new bits of
 a write are merged as they pass. The window holds the segment's old contents at
 the end, which is what a read returns. An access takes at most
-``2*L + 8`` cycles from request to completion, and the unit that requested it
-keeps the target memory isolated until it completes. A memory that is isolated
-only by a wrapper hold (`Collar isolation`_) is never the target of an access.
+``2*L + 8`` cycles from request to completion. Outside the power-on load, the
+unit that requested it keeps the target memory isolated until it completes, and
+a memory that is isolated only by a wrapper hold (`Collar isolation`_) is never
+the target of an access. The power-on load applies every record to its memory,
+held or not, while ``func_rst_n`` is low.
 
 After ``rst_n`` the chain clears every segment by shifting zeros through all of
 them, ``N*L`` cycles for ``N`` memories, while ``func_rst_n`` is still low.
@@ -2094,7 +2096,8 @@ WDR_REG only. The registers FUSE_CTRL, FUSE_STATUS, REPAIR_SEL, REPAIR_DATA0,
 REPAIR_DATA1 and REPAIR_STATUS do not exist in Lean and answer as unmapped
 addresses, CFG.REPAIR reads 0 and ignores writes, STATUS.REPAIR_READY is set
 from the first cycle after reset, and ``func_rst_n`` follows the synchronized
-``rst_n``. Its ports are those of the Full top less the APB, eFuse and repair
+``rst_n``. STATUS.FUSE_BUSY reads 0, and IRQ_STATUS.UNREPAIRABLE, FUSE_DONE and
+FUSE_ERR are never set. Its ports are those of the Full top less the APB, eFuse and repair
 ports.
 
 Lean is shipped in the two builds of the Full variant (`Build parameters`_). Its
