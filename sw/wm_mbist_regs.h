@@ -35,7 +35,10 @@
 #define WM_NUM_RESULT_REGS      8u
 #define WM_NUM_PROG_REGS        24u
 
-/* Controller register byte offsets */
+/*
+ * Controller register byte offsets. The block of a controller that the build
+ * lacks (c at or above BUILD.NUM_CLUSTERS) reads 0 and keeps no writes.
+ */
 #define WM_CTRL_BASE(c)         (0x100u + 0x40u * (uint32_t)(c))
 #define WM_CFG_OFFSET(c)          (WM_CTRL_BASE(c) + 0x00u)
 #define WM_PAUSE_OFFSET(c)        (WM_CTRL_BASE(c) + 0x04u)
@@ -172,7 +175,7 @@
 #define WM_CFG_STOP_AT_EN       0x00000800u
 #define WM_CFG_PAUSE_SHIFT_SHIFT 12u
 #define WM_CFG_PAUSE_SHIFT_MASK 0x0000F000u
-#define WM_CFG_REPAIR           0x00010000u /* Full only */
+#define WM_CFG_REPAIR           0x00010000u /* Full, clusters with spares */
 
 /* CFG.ALGO values */
 #define WM_ALGO_MATS_PLUS       0u
