@@ -396,7 +396,9 @@ The programmed pulse length is 8 cycles. The fuse controller waits for
 ``efuse_busy`` to fall before the next read or pulse, and the testbench's model
 checks that no blown bit is programmed again. ``efuse_pgm`` and ``efuse_rd`` are
 gated with ``rst_n``, so they fall as soon as ``rst_n`` is asserted, without
-waiting for a ``clk`` edge, and stay low throughout the reset.
+waiting for a ``clk`` edge, and stay low throughout the reset. ``efuse_bit`` is
+reset to 0 by the same assertion, so a macro that samples the bit address when
+``efuse_pgm`` falls must take it from the start of the pulse.
 
 Per-memory port groups
 ----------------------
