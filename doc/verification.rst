@@ -487,9 +487,11 @@ Gate-level simulation
 ``make gls`` synthesizes the Full and the Lean default builds with the layout
 flow's synthesis and the layout configuration in ``syn/pnr`` (the flattened
 netlist that ``make synth`` measures and ``make pnr`` places) into
-``build/gls_full`` and ``build/gls_lean``. It then simulates each netlist in
+``build/flow_synth_full`` and ``build/flow_synth_lean``, which ``make synth``
+shares. It then simulates each netlist in
 Icarus Verilog with the platform's ASAP7 RVT cell models, which it finds under
-``$FLOW_HOME``. The synthesis runs again only when a source has changed. The
+``$FLOW_HOME``. The synthesis runs again only when a source or
+``PNR_XP_CELLS`` has changed. The
 testbench ``dv/gls/tb_gls.v`` is plain Verilog with its own SRAM and eFuse
 models. Every flop and latch of the netlist starts at X, and nothing but the
 block's reset ports brings it out.

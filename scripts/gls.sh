@@ -12,7 +12,8 @@ case $variant in
     ;;
 esac
 out=build/gls_$variant
-netlist=$out/results/asap7/wm_mbist_$variant/base/1_2_yosys.v
+mkdir -p "$out"
+netlist=build/flow_synth_$variant/netlist.v
 timeout_seconds=${GLS_TIMEOUT:-1800}
 
 fail() {

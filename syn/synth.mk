@@ -1,7 +1,8 @@
 # Synthesis, layout and gate-level simulation of the Full and Lean default builds
 
 SYNTH_VARIANTS := full lean
-SYNTH_FLAT_DIR := build/synth_flat
+FLOW_SYNTH_DIR := build/flow_synth_
+PNR_XP_CELLS ?= 0
 PYTHON ?= python3
 
 .PHONY: synth synth-flat $(SYNTH_VARIANTS:%=synth-%)
@@ -11,19 +12,32 @@ synth: $(SYNTH_VARIANTS:%=synth-%)
 # The Full build keeps its reports in build/synth, Lean in build/synth_lean. The Full
 # area target is judged on the flattened netlist of the layout flow's synthesis.
 synth-full: SYNTH_DIR := build/synth
-synth-full: FLAT_STAT := $(SYNTH_FLAT_DIR)/reports/asap7/wm_mbist_full/base/synth_stat.txt
-synth-full: synth-flat
+synth-full: FLAT_STAT := $(FLOW_SYNTH_DIR)full/reports/asap7/wm_mbist_full/base/synth_stat.txt
+synth-full: $(FLOW_SYNTH_DIR)full/netlist.v
 synth-lean: SYNTH_DIR := build/synth_lean
 synth-lean: FLAT_STAT :=
 
-synth-flat:
+synth-flat: $(FLOW_SYNTH_DIR)full/netlist.v
+
+# Flattened netlist of the layout flow's synthesis, one folder per default build, shared
+# by make synth and make gls. It is made again when an input file or PNR_XP_CELLS changes.
+FLOW_SYNTH_INPUTS := $(wildcard rtl/*.f rtl/*/*.v rtl/include/*.vh syn/wm_mbist.sdc syn/pnr/*.mk \
+	syn/pnr/*.v)
+
+.PRECIOUS: $(FLOW_SYNTH_DIR)%/netlist.v $(FLOW_SYNTH_DIR)%/options
+
+$(FLOW_SYNTH_DIR)%/options: FORCE
+	@mkdir -p $(@D)
+	@echo "PNR_XP_CELLS=$(PNR_XP_CELLS)" | cmp -s - $@ || echo "PNR_XP_CELLS=$(PNR_XP_CELLS)" > $@
+
+$(FLOW_SYNTH_DIR)%/netlist.v: $(FLOW_SYNTH_INPUTS) $(FLOW_SYNTH_DIR)%/options
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
-	@rm -rf $(SYNTH_FLAT_DIR)
-	@mkdir -p $(SYNTH_FLAT_DIR)
-	@echo "synth: flattened netlist from the layout flow's synthesis, log in $(SYNTH_FLAT_DIR)/flow.log"
-	$(MAKE) --no-print-directory -C $(SYNTH_FLAT_DIR) -f $$FLOW_HOME/Makefile \
-		DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) synth > $(SYNTH_FLAT_DIR)/flow.log 2>&1 \
-		|| { tail -n 30 $(SYNTH_FLAT_DIR)/flow.log >&2; echo "synth: layout flow synthesis failed" >&2; exit 1; }
+	@rm -rf $(@D)/results $(@D)/reports $(@D)/logs $(@D)/objects $@
+	@echo "synth: $* netlist from the layout flow's synthesis, log in $(@D)/flow.log"
+	TMPDIR=/tmp $(MAKE) --no-print-directory -C $(@D) -f $$FLOW_HOME/Makefile \
+		DESIGN_CONFIG=$(CURDIR)/syn/pnr/config_$*.mk synth > $(@D)/flow.log 2>&1 \
+		|| { tail -n 30 $(@D)/flow.log >&2; echo "synth: $* layout flow synthesis failed" >&2; exit 1; }
+	cp $(@D)/results/asap7/wm_mbist_$*/base/1_2_yosys.v $@
 
 $(SYNTH_VARIANTS:%=synth-%): synth-%:
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
@@ -92,11 +106,4 @@ gls:
 $(GLS_VARIANTS:%=gls-%): gls-%: gls-synth-%
 	bash scripts/gls.sh $*
 
-$(GLS_VARIANTS:%=gls-synth-%): gls-synth-%:
-	@test -n "$$FLOW_HOME" || { echo "gls: FLOW_HOME is not set" >&2; echo "GLS FAIL $*"; exit 1; }
-	@mkdir -p build/gls_$*
-	@echo "gls: $* netlist from the layout flow's synthesis, log in build/gls_$*/flow.log"
-	TMPDIR=/tmp $(MAKE) --no-print-directory -C build/gls_$* -f $$FLOW_HOME/Makefile \
-		DESIGN_CONFIG=$(CURDIR)/syn/pnr/config_$*.mk synth > build/gls_$*/flow.log 2>&1 \
-		|| { tail -n 30 build/gls_$*/flow.log >&2; echo "gls: $* synthesis failed" >&2; \
-		echo "GLS FAIL $*"; exit 1; }
+$(GLS_VARIANTS:%=gls-synth-%): gls-synth-%: $(FLOW_SYNTH_DIR)%/netlist.v
