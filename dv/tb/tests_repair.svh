@@ -848,7 +848,7 @@ endtask
 // WSP raw sequences: shift a WIR value without its update, then the update alone
 task automatic wsp_wir_shift_only(input integer c, input [WIR_W-1:0] instruction);
   bit unused;
-  wait (!wsp_busy[c]);
+  while (wsp_busy[c]) @(wsp_busy);
   wsp_busy[c] = 1'b1;
   wsp_step(c, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, unused);
   for (int i = 0; i < WIR_W; i = i + 1) wsp_step(c, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, instruction[i], unused);
@@ -858,7 +858,7 @@ endtask
 
 task automatic wsp_wir_update_only(input integer c);
   bit unused;
-  wait (!wsp_busy[c]);
+  while (wsp_busy[c]) @(wsp_busy);
   wsp_busy[c] = 1'b1;
   wsp_step(c, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, unused);
   mark_update();

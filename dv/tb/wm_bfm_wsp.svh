@@ -37,7 +37,8 @@ localparam integer WDR_TRIES = 8;
 
 integer wsp_requests[0:MAX_CLUSTERS-1] = '{default: 0};
 integer wsp_served[0:MAX_CLUSTERS-1] = '{default: 0};
-bit wsp_busy[0:MAX_CLUSTERS-1] = '{default: 1'b0};
+bit [MAX_CLUSTERS-1:0] wsp_busy = '0;
+integer wsp_served_total = 0;
 integer wsp_op[0:MAX_CLUSTERS-1];
 integer wsp_length[0:MAX_CLUSTERS-1];
 bit wsp_capture[0:MAX_CLUSTERS-1];
@@ -71,7 +72,10 @@ endtask
 
 task automatic wsp_call(input integer c, input integer op, input integer length, input [WSP_MAX-1:0] data_in,
                         input bit capture, input bit update, output [WSP_MAX-1:0] data_out);
-  wait (!wsp_busy[c]);
+  // Wait on shared variables only. A wait on an expression of c gets a trigger of
+  // its own at every inlined call, and the simulator evaluates all of them at
+  // every event.
+  while (wsp_busy[c]) @(wsp_busy);
   wsp_busy[c] = 1'b1;
   wsp_op[c] = op;
   wsp_length[c] = length;
@@ -79,7 +83,7 @@ task automatic wsp_call(input integer c, input integer op, input integer length,
   wsp_capture[c] = capture;
   wsp_update[c] = update;
   wsp_requests[c] = wsp_requests[c] + 1;
-  wait (wsp_served[c] == wsp_requests[c]);
+  while (wsp_served[c] != wsp_requests[c]) @(wsp_served_total);
   data_out = wsp_out[c];
   wsp_busy[c] = 1'b0;
 endtask
@@ -115,6 +119,7 @@ generate
         endcase
         wsp_release(C);
         wsp_served[C] = wsp_requests[C];
+        wsp_served_total = wsp_served_total + 1;
       end
     end
   end
