@@ -1469,115 +1469,116 @@ task automatic test_sram_vectors();
 endtask
 
 // Dispatcher. Each test runs in a process of its own, which keeps the
-// generated code of one test apart from the others.
+// generated code of one test apart from the others. The processes wait on
+// access_start itself rather than on a comparison, so they share one trigger.
 
 integer access_start = -1;
 bit access_done = 1'b0;
 
 initial begin
-  wait (access_start == 0);
+  while (access_start != 0) @(access_start);
   test_tap_idcode();
   access_done = 1'b1;
 end
 
 initial begin
-  wait (access_start == 1);
+  while (access_start != 1) @(access_start);
   test_tap_bypass();
   access_done = 1'b1;
 end
 
 initial begin
-  wait (access_start == 2);
+  while (access_start != 2) @(access_start);
   test_tap_segsel();
   access_done = 1'b1;
 end
 
 initial begin
-  wait (access_start == 3);
+  while (access_start != 3) @(access_start);
   test_wrapper_access();
   access_done = 1'b1;
 end
 
 initial begin
-  wait (access_start == 4);
+  while (access_start != 4) @(access_start);
   test_wrapper_hold();
   access_done = 1'b1;
 end
 
 initial begin
-  wait (access_start == 5);
+  while (access_start != 5) @(access_start);
   test_reg_apb();
   access_done = 1'b1;
 end
 
 initial begin
-  wait (access_start == 6);
+  while (access_start != 6) @(access_start);
   test_reg_wdr(PATH_TAP);
   access_done = 1'b1;
 end
 
 initial begin
-  wait (access_start == 7);
+  while (access_start != 7) @(access_start);
   test_reg_wdr(PATH_WSP);
   access_done = 1'b1;
 end
 
 initial begin
-  wait (access_start == 8);
+  while (access_start != 8) @(access_start);
   test_reg_run();
   access_done = 1'b1;
 end
 
 initial begin
-  wait (access_start == 9);
+  while (access_start != 9) @(access_start);
   test_reg_collide();
   access_done = 1'b1;
 end
 
 initial begin
-  wait (access_start == 10);
+  while (access_start != 10) @(access_start);
   test_reset_trst();
   access_done = 1'b1;
 end
 
 initial begin
-  wait (access_start == 11);
+  while (access_start != 11) @(access_start);
   test_reset_wrstn();
   access_done = 1'b1;
 end
 
 initial begin
-  wait (access_start == 12);
+  while (access_start != 12) @(access_start);
   test_reset_core();
   access_done = 1'b1;
 end
 
 initial begin
-  wait (access_start == 13);
+  while (access_start != 13) @(access_start);
   test_reset_pulse();
   access_done = 1'b1;
 end
 
 initial begin
-  wait (access_start == 14);
+  while (access_start != 14) @(access_start);
   test_tck_stop_run();
   access_done = 1'b1;
 end
 
 initial begin
-  wait (access_start == 15);
+  while (access_start != 15) @(access_start);
   test_sched_random();
   access_done = 1'b1;
 end
 
 initial begin
-  wait (access_start == 16);
+  while (access_start != 16) @(access_start);
   test_openocd();
   access_done = 1'b1;
 end
 
 initial begin
-  wait (access_start == 17);
+  while (access_start != 17) @(access_start);
   test_sram_vectors();
   access_done = 1'b1;
 end
@@ -1622,7 +1623,7 @@ task automatic test_wdr_refused_update();
 endtask
 
 initial begin
-  wait (access_start == 18);
+  while (access_start != 18) @(access_start);
   test_wdr_refused_update();
   access_done = 1'b1;
 end
