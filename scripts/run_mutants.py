@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import shutil
 import sys
+import threading
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -26,6 +27,25 @@ MUTANT_MAKE_ARGS = ()
 
 class TableError(Exception):
     pass
+
+
+class Slots:
+    """Job slots of the stage. A mutant holds one slot per compile job of its build."""
+
+    def __init__(self, count):
+        self.free = count
+        self.condition = threading.Condition()
+
+    def take(self, count):
+        with self.condition:
+            while self.free < count:
+                self.condition.wait()
+            self.free -= count
+
+    def give(self, count):
+        with self.condition:
+            self.free += count
+            self.condition.notify_all()
 
 
 def parse_table(path):
@@ -196,18 +216,41 @@ def main():
         if not baseline_passed[row["test"]]:
             status[row["id"]], reason[row["id"]] = "ERROR", "test fails unmodified"
 
-    # Start the longest runs first, by the recorded CPU time of their test
+    # A mutant that changes a class header of the generated C++ misses the compiler cache
+    # and rebuilds its binary whole, at the cost that make test recorded for that binary.
+    # Run with one job, the whole rebuild of the default build outlasted every other row, so
+    # the rows of the dearest binary start first with half the jobs when they are fewer than
+    # the jobs.
+    builds = run_tests.load_builds(args.test_logs)
+
+    def full_build(row):
+        if row["id"] in equivalent:
+            return 0.0
+        return max([builds.get(binary, 0.0) for binary in tests[row["test"]].binaries] or [0.0])
+
+    compile_jobs = run_tests.build_jobs(os.cpu_count() or 1, min(args.jobs, len(to_run)))
+    jobs_of = {row["id"]: compile_jobs for row in to_run}
+    dearest = max([full_build(row) for row in to_run] or [0.0])
+    dearest_rows = {row["id"] for row in to_run if dearest > 0 and full_build(row) == dearest}
+    if len(dearest_rows) >= args.jobs:
+        dearest_rows = set()
+    for mutant_id in sorted(dearest_rows):
+        jobs_of[mutant_id] = min(max(1, args.jobs), max(compile_jobs, args.jobs // 2))
+        print(f"{mutant_id}: first, with {jobs_of[mutant_id]} compile jobs, because its binary's full build "
+              f"took {dearest:.0f} s CPU in make test", flush=True)
+
+    # Then start the longest runs first, by the recorded CPU time of their test
     def expected(row):
         if row["id"] in equivalent:
             return PROOF_WEIGHT
         entry = recorded.get(row["test"], {})
         return entry.get("cpu", tests[row["test"]].timeout / 10)
 
-    to_run.sort(key=expected, reverse=True)
+    to_run.sort(key=lambda row: (row["id"] in dearest_rows, expected(row)), reverse=True)
+    slots = Slots(max(1, args.jobs))
 
     done = 0
     print_lock = run_tests.PRINT_LOCK
-    compile_jobs = run_tests.build_jobs(os.cpu_count() or 1, min(args.jobs, len(to_run)))
     cpu_total = 0.0
 
     def work_on(row):
@@ -233,7 +276,7 @@ def main():
             why = "" if code == 0 else f"see {log}"
         else:
             logs = os.path.join(copy_root, "build", "logs")
-            make_args = MUTANT_MAKE_ARGS + (f"SIM_JOBS={compile_jobs}",)
+            make_args = MUTANT_MAKE_ARGS + (f"SIM_JOBS={jobs_of[mutant_id]}",)
             runner = run_tests.Runner(copy_root, logs, label=f"{mutant_id}: ", make_args=make_args)
             passed, built, why, seconds, cpu = runner.run(tests[row["test"]])
             cpu += sum(runner.build_cpu.values())
@@ -258,8 +301,16 @@ def main():
                   flush=True)
             status[mutant_id], reason[mutant_id] = result, why
 
+    def work_in_slots(row):
+        count = jobs_of[row["id"]] if row["id"] in dearest_rows else 1
+        slots.take(count)
+        try:
+            work_on(row)
+        finally:
+            slots.give(count)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for future in [pool.submit(work_on, row) for row in to_run]:
+        for future in [pool.submit(work_in_slots, row) for row in to_run]:
             future.result()
     print(f"mutants: {cpu_total:.0f} s CPU in builds, runs and proofs of the copies", flush=True)
 
