@@ -356,6 +356,35 @@ def previous_seconds(log_dir, name):
     return float(match.group(2)) if match else None
 
 
+def load_durations(path):
+    """CPU seconds of each test in an earlier full run, by name."""
+    durations = {}
+    if not os.path.exists(path):
+        return durations
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            parts = line.split()
+            if len(parts) != 2 or not re.fullmatch(r"[0-9]+(\.[0-9]+)?", parts[1]):
+                raise ListError(f"{path}:{number}: expected 'name seconds', got: {line}")
+            durations[parts[0]] = float(parts[1])
+    return durations
+
+
+def save_durations(path, durations):
+    header = []
+    if os.path.exists(path):
+        with open(path) as handle:
+            header = [line for line in handle if line.startswith("#")]
+    with open(path + ".tmp", "w") as handle:
+        handle.writelines(header)
+        for name in sorted(durations):
+            handle.write(f"{name} {durations[name]:.0f}\n")
+    os.replace(path + ".tmp", path)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the tests of dv/tests/list.txt.")
     parser.add_argument("names", nargs="*", help="run only these tests")
@@ -363,12 +392,17 @@ def main():
     parser.add_argument("--list", default="dv/tests/list.txt")
     parser.add_argument("--known", default="dv/tests/known_failing.txt")
     parser.add_argument("--logs", default="build/logs")
+    parser.add_argument("--durations", default="dv/tests/cpu_seconds.txt",
+                        help="CPU seconds per test that order a run without logs")
+    parser.add_argument("--save-durations", action="store_true",
+                        help="write the CPU seconds of this run's passing tests into --durations")
     args = parser.parse_args()
 
     root = os.getcwd()
     try:
         tests = parse_list(args.list)
         known = parse_known(args.known, tests)
+        durations = load_durations(args.durations)
     except ListError as error:
         print(f"error: {error}", flush=True)
         return 2
@@ -401,9 +435,11 @@ def main():
     done = 0
     print_lock = PRINT_LOCK
 
-    # Longest tests first, by their last run where a log is left
+    # Longest tests first, by their last run where a log is left, else by the recorded durations
     def expected(test):
         seconds = previous_seconds(args.logs, test.name)
+        if seconds is None:
+            seconds = durations.get(test.name)
         return seconds if seconds is not None else test.timeout / 10
 
     def work(test):
@@ -497,6 +533,11 @@ def main():
         print(f"fixed, remove from known_failing: {' '.join(fixed)}")
     if still_known:
         print("known issues: " + " ".join(f"{name} ({known[name]})" for name in still_known))
+    if args.save_durations:
+        for name in passed:
+            durations[name] = recorded[name]["cpu"]
+        save_durations(args.durations, durations)
+        print(f"durations of {len(passed)} tests written to {args.durations}")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
