@@ -848,22 +848,24 @@ endtask
 // WSP raw sequences: shift a WIR value without its update, then the update alone
 task automatic wsp_wir_shift_only(input integer c, input [WIR_W-1:0] instruction);
   bit unused;
-  wait (!wsp_busy[c]);
+  while (wsp_busy[c]) @(wsp_changes);
   wsp_busy[c] = 1'b1;
   wsp_step(c, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, unused);
   for (int i = 0; i < WIR_W; i = i + 1) wsp_step(c, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, instruction[i], unused);
   wsp_release(c);
   wsp_busy[c] = 1'b0;
+  wsp_changes = wsp_changes + 1;
 endtask
 
 task automatic wsp_wir_update_only(input integer c);
   bit unused;
-  wait (!wsp_busy[c]);
+  while (wsp_busy[c]) @(wsp_changes);
   wsp_busy[c] = 1'b1;
   wsp_step(c, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, unused);
   mark_update();
   wsp_release(c);
   wsp_busy[c] = 1'b0;
+  wsp_changes = wsp_changes + 1;
 endtask
 
 // Wait for the next change of memory g's raw repair ports, 0 when none comes

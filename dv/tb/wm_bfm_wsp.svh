@@ -38,6 +38,7 @@ localparam integer WDR_TRIES = 8;
 integer wsp_requests[0:MAX_CLUSTERS-1] = '{default: 0};
 integer wsp_served[0:MAX_CLUSTERS-1] = '{default: 0};
 bit wsp_busy[0:MAX_CLUSTERS-1] = '{default: 1'b0};
+integer wsp_changes = 0;
 integer wsp_op[0:MAX_CLUSTERS-1];
 integer wsp_length[0:MAX_CLUSTERS-1];
 bit wsp_capture[0:MAX_CLUSTERS-1];
@@ -71,7 +72,10 @@ endtask
 
 task automatic wsp_call(input integer c, input integer op, input integer length, input [WSP_MAX-1:0] data_in,
                         input bit capture, input bit update, output [WSP_MAX-1:0] data_out);
-  wait (!wsp_busy[c]);
+  // Wait on the shared change count instead of on wsp_busy[c] and wsp_served[c]. Verilator
+  // copies this task into every caller, and a wait on an expression of the copy's own c gives
+  // each copy a trigger of its own that the scheduler then evaluates at every time step.
+  while (wsp_busy[c]) @(wsp_changes);
   wsp_busy[c] = 1'b1;
   wsp_op[c] = op;
   wsp_length[c] = length;
@@ -79,9 +83,10 @@ task automatic wsp_call(input integer c, input integer op, input integer length,
   wsp_capture[c] = capture;
   wsp_update[c] = update;
   wsp_requests[c] = wsp_requests[c] + 1;
-  wait (wsp_served[c] == wsp_requests[c]);
+  while (wsp_served[c] != wsp_requests[c]) @(wsp_changes);
   data_out = wsp_out[c];
   wsp_busy[c] = 1'b0;
+  wsp_changes = wsp_changes + 1;
 endtask
 
 genvar wsp_index;
@@ -115,6 +120,7 @@ generate
         endcase
         wsp_release(C);
         wsp_served[C] = wsp_requests[C];
+        wsp_changes = wsp_changes + 1;
       end
     end
   end
