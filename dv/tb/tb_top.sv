@@ -951,7 +951,11 @@ module tb_top;
   // Watchdog
   initial begin
     if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 2_000_000;
-    repeat (watchdog_cycles) @(posedge clk);
+
+    // Sleep to the last clk cycle instead of waking at every edge. clk runs free from time 0,
+    // so its rising edge after this delay is exactly the edge that ends cycle watchdog_cycles.
+    #(longint'(watchdog_cycles - 1) * CLK_PERIOD);
+    @(posedge clk);
     $display("[%0t] %s: ERROR: watchdog expired after %0d clk cycles", $time, test_name, watchdog_cycles);
     $display("TEST FAILED: %s (watchdog)", test_name);
     $finish;
