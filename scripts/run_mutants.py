@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import math
 import os
 import shutil
 import sys
@@ -143,6 +144,10 @@ def main():
     parser.add_argument("--known", default="dv/tests/known_failing.txt")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--test-logs", default="build/logs", help="where make test leaves its results")
+    parser.add_argument("--durations", default="dv/mutants/cpu_seconds.txt",
+                        help="CPU seconds per mutant that order the rows")
+    parser.add_argument("--save-durations", action="store_true",
+                        help="write the CPU seconds of this run's rows into --durations")
     args = parser.parse_args()
 
     root = os.getcwd()
@@ -156,6 +161,7 @@ def main():
         equivalent = parse_waived(args.equivalent)
         tests = {test.name: test for test in run_tests.parse_list(args.list)}
         known = run_tests.parse_known(args.known, list(tests.values()))
+        durations = run_tests.load_durations(args.durations)
     except (TableError, run_tests.ListError) as error:
         print(f"error: {error}")
         return 2
@@ -216,40 +222,34 @@ def main():
         if not baseline_passed[row["test"]]:
             status[row["id"]], reason[row["id"]] = "ERROR", "test fails unmodified"
 
-    # A mutant that changes a class header of the generated C++ misses the compiler cache
-    # and rebuilds its binary whole, at the cost that make test recorded for that binary.
-    # Run with one job, the whole rebuild of the default build outlasted every other row, so
-    # the rows of the dearest binary start first with half the jobs when they are fewer than
-    # the jobs.
-    builds = run_tests.load_builds(args.test_logs)
-
-    def full_build(row):
-        if row["id"] in equivalent:
-            return 0.0
-        return max([builds.get(binary, 0.0) for binary in tests[row["test"]].binaries] or [0.0])
-
-    compile_jobs = run_tests.build_jobs(os.cpu_count() or 1, min(args.jobs, len(to_run)))
-    jobs_of = {row["id"]: compile_jobs for row in to_run}
-    dearest = max([full_build(row) for row in to_run] or [0.0])
-    dearest_rows = {row["id"] for row in to_run if dearest > 0 and full_build(row) == dearest}
-    if len(dearest_rows) >= args.jobs:
-        dearest_rows = set()
-    for mutant_id in sorted(dearest_rows):
-        jobs_of[mutant_id] = min(max(1, args.jobs), max(compile_jobs, args.jobs // 2))
-        print(f"{mutant_id}: first, with {jobs_of[mutant_id]} compile jobs, because its binary's full build "
-              f"took {dearest:.0f} s CPU in make test", flush=True)
-
-    # Then start the longest runs first, by the recorded CPU time of their test
+    # Start the dearest rows first, by their CPU seconds in an earlier run where the table of
+    # durations has them, else by the recorded CPU time of their test. A mutant that changes a
+    # class header of the generated C++ misses the compiler cache and rebuilds its binary whole,
+    # which no test time shows. Such a row, dearer than an even share of the stage per job, gets
+    # compile jobs and slots for that many shares, so that it does not finish last.
     def expected(row):
+        if row["id"] in durations:
+            return durations[row["id"]]
         if row["id"] in equivalent:
             return PROOF_WEIGHT
         entry = recorded.get(row["test"], {})
         return entry.get("cpu", tests[row["test"]].timeout / 10)
 
-    to_run.sort(key=lambda row: (row["id"] in dearest_rows, expected(row)), reverse=True)
+    to_run.sort(key=expected, reverse=True)
+    compile_jobs = run_tests.build_jobs(os.cpu_count() or 1, min(args.jobs, len(to_run)))
+    share = sum(expected(row) for row in to_run) / max(1, args.jobs)
+    slots_of = {row["id"]: 1 for row in to_run}
+    jobs_of = {row["id"]: compile_jobs for row in to_run}
+    for row in to_run:
+        if row["id"] not in equivalent and share > 0 and expected(row) > share:
+            slots_of[row["id"]] = min(max(1, args.jobs // 2), math.ceil(expected(row) / share))
+            jobs_of[row["id"]] = max(compile_jobs, slots_of[row["id"]])
+            print(f"{row['id']}: {jobs_of[row['id']]} compile jobs, {expected(row):.0f} s CPU in an earlier run "
+                  f"against a share of {share:.0f} s per job", flush=True)
     slots = Slots(max(1, args.jobs))
 
     done = 0
+    measured = {}
     print_lock = run_tests.PRINT_LOCK
     cpu_total = 0.0
 
@@ -296,13 +296,14 @@ def main():
         with print_lock:
             done += 1
             cpu_total += cpu
+            measured[mutant_id] = cpu
             note = f" {why}" if why else ""
             print(f"[{done}/{len(to_run)}] {mutant_id} ... {result}{note} ({seconds:.1f} s run, {cpu:.1f} s CPU)",
                   flush=True)
             status[mutant_id], reason[mutant_id] = result, why
 
     def work_in_slots(row):
-        count = jobs_of[row["id"]] if row["id"] in dearest_rows else 1
+        count = slots_of[row["id"]]
         slots.take(count)
         try:
             work_on(row)
@@ -313,6 +314,10 @@ def main():
         for future in [pool.submit(work_in_slots, row) for row in to_run]:
             future.result()
     print(f"mutants: {cpu_total:.0f} s CPU in builds, runs and proofs of the copies", flush=True)
+    if args.save_durations:
+        durations.update(measured)
+        run_tests.save_durations(args.durations, durations)
+        print(f"mutants: durations of {len(measured)} rows written to {args.durations}", flush=True)
 
     # Table
     print()

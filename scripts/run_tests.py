@@ -21,7 +21,6 @@ NAME_PATTERN = re.compile(r"^[A-Za-z0-9_.-]+$")
 BINARY_PATTERN = re.compile(r"(?:^|[\s;&|(])(?:\./)?(build/(?:sim|simlean|unit)_[A-Za-z0-9_]+/Vtb)(?=$|[\s;&|)])")
 SIM_RUN_PLUSARGS = ("+verilator+rand+reset+2", "+verilator+seed+")
 RESULTS_FILE = "results.json"
-BUILDS_FILE = "builds.json"
 SOURCE_SKIP = {"build", ".git", "__pycache__"}
 
 
@@ -223,22 +222,12 @@ def load_results(log_dir):
         return {}
 
 
-def save_results(log_dir, results, name=RESULTS_FILE):
-    path = os.path.join(log_dir, name)
+def save_results(log_dir, results):
+    path = os.path.join(log_dir, RESULTS_FILE)
     os.makedirs(log_dir, exist_ok=True)
     with open(path + ".tmp", "w") as handle:
         json.dump(results, handle, indent=1, sort_keys=True)
     os.replace(path + ".tmp", path)
-
-
-def load_builds(log_dir):
-    """CPU seconds of each binary's last build from scratch, by binary."""
-    try:
-        with open(os.path.join(log_dir, BUILDS_FILE)) as handle:
-            builds = json.load(handle)
-        return builds if isinstance(builds, dict) else {}
-    except (OSError, ValueError):
-        return {}
 
 
 class Runner:
@@ -357,7 +346,7 @@ def previous_seconds(log_dir, name):
 
 
 def load_durations(path):
-    """CPU seconds of each test in an earlier full run, by name."""
+    """CPU seconds of each test or mutant in an earlier full run, by name."""
     durations = {}
     if not os.path.exists(path):
         return durations
@@ -513,12 +502,6 @@ def main():
             thread.start()
         for future in build_futures:
             future.result()
-
-        # Keep each binary's dearest build, which is the cost of a mutant that rebuilds it whole
-        builds = load_builds(args.logs)
-        for binary, cpu in runner.build_cpu.items():
-            builds[binary] = round(max(cpu, builds.get(binary, 0.0)), 1)
-        save_results(args.logs, builds, BUILDS_FILE)
         for thread in workers:
             thread.join()
 
