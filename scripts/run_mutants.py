@@ -241,9 +241,12 @@ def main():
     slots_of = {row["id"]: 1 for row in to_run}
     jobs_of = {row["id"]: compile_jobs for row in to_run}
     for row in to_run:
-        if row["id"] not in equivalent and share > 0 and expected(row) > share:
-            slots_of[row["id"]] = min(max(1, args.jobs // 2), math.ceil(expected(row) / share))
-            jobs_of[row["id"]] = max(compile_jobs, slots_of[row["id"]])
+        if row["id"] in equivalent or share <= 0:
+            continue
+        count = min(max(1, args.jobs // 2), math.ceil(expected(row) / share))
+        if count > 1:
+            slots_of[row["id"]] = count
+            jobs_of[row["id"]] = max(compile_jobs, count)
             print(f"{row['id']}: {jobs_of[row['id']]} compile jobs, {expected(row):.0f} s CPU in an earlier run "
                   f"against a share of {share:.0f} s per job", flush=True)
     slots = Slots(max(1, args.jobs))
