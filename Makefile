@@ -62,9 +62,14 @@ build/sim_%/Vtb: FORCE
 	verilator $(SIM_OPTIONS) $(if $(filter reduced,$*),-DWM_BUILD_REDUCED) \
 		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/full_$*.f -f dv/tb/tb.f
 
+# The Lean default build runs two short tests and is needed by no mutant, so its model
+# is compiled without optimization. That cuts its build to about a third, far more than
+# its tests lose.
+build/simlean_default/Vtb: SIM_MODEL_FLAGS = -MAKEFLAGS OPT_FAST=-O0
+
 build/simlean_%/Vtb: FORCE
 	@mkdir -p $(@D)
-	verilator $(SIM_OPTIONS) -DWM_LEAN $(if $(filter reduced,$*),-DWM_BUILD_REDUCED) \
+	verilator $(SIM_OPTIONS) $(SIM_MODEL_FLAGS) -DWM_LEAN $(if $(filter reduced,$*),-DWM_BUILD_REDUCED) \
 		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/lean_$*.f -f dv/tb/tb.f
 
 build/unit_%/Vtb: FORCE
