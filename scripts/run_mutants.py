@@ -3,9 +3,11 @@
 
 import argparse
 import concurrent.futures
+import math
 import os
 import shutil
 import sys
+import threading
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -26,6 +28,25 @@ MUTANT_MAKE_ARGS = ()
 
 class TableError(Exception):
     pass
+
+
+class Slots:
+    """Job slots of the stage. A mutant holds one slot per compile job of its build."""
+
+    def __init__(self, count):
+        self.free = count
+        self.condition = threading.Condition()
+
+    def take(self, count):
+        with self.condition:
+            while self.free < count:
+                self.condition.wait()
+            self.free -= count
+
+    def give(self, count):
+        with self.condition:
+            self.free += count
+            self.condition.notify_all()
 
 
 def parse_table(path):
@@ -123,6 +144,10 @@ def main():
     parser.add_argument("--known", default="dv/tests/known_failing.txt")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--test-logs", default="build/logs", help="where make test leaves its results")
+    parser.add_argument("--durations", default="dv/mutants/cpu_seconds.txt",
+                        help="CPU seconds per mutant that order the rows")
+    parser.add_argument("--save-durations", action="store_true",
+                        help="write the CPU seconds of this run's rows into --durations")
     args = parser.parse_args()
 
     root = os.getcwd()
@@ -136,6 +161,7 @@ def main():
         equivalent = parse_waived(args.equivalent)
         tests = {test.name: test for test in run_tests.parse_list(args.list)}
         known = run_tests.parse_known(args.known, list(tests.values()))
+        durations = run_tests.load_durations(args.durations)
     except (TableError, run_tests.ListError) as error:
         print(f"error: {error}")
         return 2
@@ -196,18 +222,38 @@ def main():
         if not baseline_passed[row["test"]]:
             status[row["id"]], reason[row["id"]] = "ERROR", "test fails unmodified"
 
-    # Start the longest runs first, by the recorded CPU time of their test
+    # Start the dearest rows first, by their CPU seconds in an earlier run where the table of
+    # durations has them, else by the recorded CPU time of their test. A mutant that changes a
+    # class header of the generated C++ misses the compiler cache and rebuilds its binary whole,
+    # which no test time shows. Such a row, dearer than an even share of the stage per job, gets
+    # compile jobs and slots for that many shares, so that it does not finish last.
     def expected(row):
+        if row["id"] in durations:
+            return durations[row["id"]]
         if row["id"] in equivalent:
             return PROOF_WEIGHT
         entry = recorded.get(row["test"], {})
         return entry.get("cpu", tests[row["test"]].timeout / 10)
 
     to_run.sort(key=expected, reverse=True)
+    compile_jobs = run_tests.build_jobs(os.cpu_count() or 1, min(args.jobs, len(to_run)))
+    share = sum(expected(row) for row in to_run) / max(1, args.jobs)
+    slots_of = {row["id"]: 1 for row in to_run}
+    jobs_of = {row["id"]: compile_jobs for row in to_run}
+    for row in to_run:
+        if row["id"] in equivalent or share <= 0:
+            continue
+        count = min(max(1, args.jobs // 2), math.ceil(expected(row) / share))
+        if count > 1:
+            slots_of[row["id"]] = count
+            jobs_of[row["id"]] = max(compile_jobs, count)
+            print(f"{row['id']}: {jobs_of[row['id']]} compile jobs, {expected(row):.0f} s CPU in an earlier run "
+                  f"against a share of {share:.0f} s per job", flush=True)
+    slots = Slots(max(1, args.jobs))
 
     done = 0
+    measured = {}
     print_lock = run_tests.PRINT_LOCK
-    compile_jobs = run_tests.build_jobs(os.cpu_count() or 1, min(args.jobs, len(to_run)))
     cpu_total = 0.0
 
     def work_on(row):
@@ -233,7 +279,7 @@ def main():
             why = "" if code == 0 else f"see {log}"
         else:
             logs = os.path.join(copy_root, "build", "logs")
-            make_args = MUTANT_MAKE_ARGS + (f"SIM_JOBS={compile_jobs}",)
+            make_args = MUTANT_MAKE_ARGS + (f"SIM_JOBS={jobs_of[mutant_id]}",)
             runner = run_tests.Runner(copy_root, logs, label=f"{mutant_id}: ", make_args=make_args)
             passed, built, why, seconds, cpu = runner.run(tests[row["test"]])
             cpu += sum(runner.build_cpu.values())
@@ -253,15 +299,28 @@ def main():
         with print_lock:
             done += 1
             cpu_total += cpu
+            measured[mutant_id] = cpu
             note = f" {why}" if why else ""
             print(f"[{done}/{len(to_run)}] {mutant_id} ... {result}{note} ({seconds:.1f} s run, {cpu:.1f} s CPU)",
                   flush=True)
             status[mutant_id], reason[mutant_id] = result, why
 
+    def work_in_slots(row):
+        count = slots_of[row["id"]]
+        slots.take(count)
+        try:
+            work_on(row)
+        finally:
+            slots.give(count)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for future in [pool.submit(work_on, row) for row in to_run]:
+        for future in [pool.submit(work_in_slots, row) for row in to_run]:
             future.result()
     print(f"mutants: {cpu_total:.0f} s CPU in builds, runs and proofs of the copies", flush=True)
+    if args.save_durations:
+        durations.update(measured)
+        run_tests.save_durations(args.durations, durations)
+        print(f"mutants: durations of {len(measured)} rows written to {args.durations}", flush=True)
 
     # Table
     print()
