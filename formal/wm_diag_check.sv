@@ -44,10 +44,10 @@ module wm_diag_check #(
   logic         diag_fill_stop;
   logic         readout_busy;
   logic [ 31:0] readout_data;
-  logic [127:0] iosel;
+  logic [ 15:0] iosel_group;
+  logic [  7:0] iosel_bit;
 
   wm_diag #(
-      .DW  (32),
       .NMEM(NMEM),
       .MAXS(1),
       .AW  (AW)
@@ -79,7 +79,8 @@ module wm_diag_check #(
       .readout_window  (readout_window),
       .readout_busy    (readout_busy),
       .readout_data    (readout_data),
-      .iosel           (iosel)
+      .iosel_group     (iosel_group),
+      .iosel_bit       (iosel_bit)
   );
 
   // Reference queue of the entries the FIFO took

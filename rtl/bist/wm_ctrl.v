@@ -181,7 +181,6 @@ module wm_ctrl (
   output [RSTAT_W-1:0] repair_status;
 
   localparam integer AW = wm_shape_aw(SHAPE);
-  localparam integer DW = wm_shape_dw(SHAPE);
 
   // Narrow the collar vectors to the cluster
   reg [NMEM-1:0] ctrl_batch_mask;
@@ -199,30 +198,32 @@ module wm_ctrl (
   endgenerate
 
   // March engine
-  wire              eng_fill_stop;
-  wire [       1:0] eng_op;
-  wire [    AW-1:0] eng_addr;
-  wire              eng_busy;
-  wire [       4:0] eng_elem;
-  wire [       2:0] eng_last_op;
-  wire              eng_down;
-  wire              eng_stopped;
-  wire              eng_done;
-  wire [  NMEM-1:0] eng_mask;
-  wire [ CST_W-1:0] eng_state;
-  wire              eng_early;
-  wire [MAX_DW-1:0] diag_iosel;
+  wire                  eng_fill_stop;
+  wire [           1:0] eng_op;
+  wire [        AW-1:0] eng_addr;
+  wire                  eng_busy;
+  wire [           4:0] eng_elem;
+  wire [           2:0] eng_last_op;
+  wire                  eng_down;
+  wire                  eng_stopped;
+  wire                  eng_done;
+  wire [      NMEM-1:0] eng_mask;
+  wire [     CST_W-1:0] eng_state;
+  wire                  eng_early;
+  wire [MAX_GROUPS-1:0] diag_iosel_group;
+  wire [IO_GROUP_W-1:0] diag_iosel_bit;
 
   // Repair phase controls, idle values where the shape has no spares
-  wire              seq_busy;
-  wire              seq_eng_start;
-  wire [  NMEM-1:0] seq_eng_mask;
-  wire              seq_eng_keep;
-  wire              seq_eng_cmd_only;
-  wire              seq_eng_skip_walk;
-  wire              seq_eng_halt;
-  wire [     127:0] seq_iosel;
-  wire              eng_start = batch_start | seq_eng_start;
+  wire                  seq_busy;
+  wire                  seq_eng_start;
+  wire [      NMEM-1:0] seq_eng_mask;
+  wire                  seq_eng_keep;
+  wire                  seq_eng_cmd_only;
+  wire                  seq_eng_skip_walk;
+  wire                  seq_eng_halt;
+  wire [MAX_GROUPS-1:0] seq_iosel_group;
+  wire [IO_GROUP_W-1:0] seq_iosel_bit;
+  wire                  eng_start = batch_start | seq_eng_start;
 
   wm_march_engine #(
       .SHAPE(SHAPE),
@@ -297,7 +298,6 @@ module wm_ctrl (
 
   // Diagnosis
   wm_diag #(
-      .DW  (DW),
       .NMEM(NMEM),
       .MAXS(MAXS),
       .AW  (AW)
@@ -329,7 +329,8 @@ module wm_ctrl (
       .readout_window  (readout_window),
       .readout_busy    (readout_busy),
       .readout_data    (readout_data),
-      .iosel           (diag_iosel)
+      .iosel_group     (diag_iosel_group),
+      .iosel_bit       (diag_iosel_bit)
   );
 
   // Accumulate the per-memory result
@@ -401,7 +402,8 @@ module wm_ctrl (
           .seq_eng_cmd_only (seq_eng_cmd_only),
           .seq_eng_skip_walk(seq_eng_skip_walk),
           .seq_eng_halt     (seq_eng_halt),
-          .seq_iosel        (seq_iosel),
+          .seq_iosel_group  (seq_iosel_group),
+          .seq_iosel_bit    (seq_iosel_bit),
           .eng_done         (eng_done),
           .lag_fail         (seq_lag_fail),
           .lag_addr         (lag_addr),
@@ -454,7 +456,8 @@ module wm_ctrl (
       assign seq_eng_cmd_only  = 1'b0;
       assign seq_eng_skip_walk = 1'b0;
       assign seq_eng_halt      = 1'b0;
-      assign seq_iosel         = {MAX_DW{1'b1}};
+      assign seq_iosel_group   = {MAX_GROUPS{1'b1}};
+      assign seq_iosel_bit     = {IO_GROUP_W{1'b1}};
       assign an_clear          = 1'b0;
       assign an_reload         = 1'b0;
       assign an_seg            = {SEG_MAX_W{1'b0}};
@@ -473,6 +476,18 @@ module wm_ctrl (
       assign repair_status     = {RSTAT_W{1'b0}};
     end
   endgenerate
+
+  // Form the I/O select from its group and bit halves
+  wire    [MAX_GROUPS-1:0] ctrl_iosel_group = diag_iosel_group & seq_iosel_group;
+  wire    [IO_GROUP_W-1:0] ctrl_iosel_bit = diag_iosel_bit & seq_iosel_bit;
+  reg     [    MAX_DW-1:0] ctrl_iosel;
+  integer                  io;
+
+  always @(*) begin
+    for (io = 0; io < MAX_DW; io = io + 1) begin
+      ctrl_iosel[io] = ctrl_iosel_group[io/IO_GROUP_W] & ctrl_iosel_bit[io%IO_GROUP_W];
+    end
+  end
 
   // Drive the spine and status
   reg [MAX_AW-1:0] ctrl_addr_ext;
@@ -493,7 +508,7 @@ module wm_ctrl (
   assign element       = eng_elem;
   assign wrapper_abort = ctrl_wrapper_abort_q;
   assign diag_stopped  = ctrl_stopped_q;
-  assign iosel         = diag_iosel & seq_iosel;
+  assign iosel         = ctrl_iosel;
   assign fail_evt      = ctrl_checked & |ctrl_fail_q;
 
 endmodule

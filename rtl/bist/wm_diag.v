@@ -1,7 +1,6 @@
 // Diagnosis FIFO and bit readout
 
 module wm_diag #(
-    parameter integer DW   = 32,
     parameter integer NMEM = 1,
     parameter integer MAXS = 1,
     parameter integer AW   = 11
@@ -33,7 +32,8 @@ module wm_diag #(
     input  [     1:0] readout_window,
     output            readout_busy,
     output [    31:0] readout_data,
-    output [   127:0] iosel
+    output [    15:0] iosel_group,
+    output [     7:0] iosel_bit
 );
 
   `include "wm_shapes.vh"
@@ -233,32 +233,30 @@ module wm_diag #(
       .q    (ro_data_q)
   );
 
-  // Decode the I/O select, all ones outside a sweep
-  localparam integer NUM_WINDOWS = MAX_DW / WINDOW_W;
+  // Decode the I/O select as groups of eight and a bit within the group, all ones outside a
+  // sweep. The controller forms the per-I/O mask once from both halves.
+  localparam integer GROUP_W = 8;
+  localparam integer NUM_GROUPS = MAX_DW / GROUP_W;
+  localparam integer GROUP_IDX_W = 4;
+  localparam integer GROUP_BIT_W = 3;
 
-  reg     [   WINDOW_W-1:0] ro_bit_onehot;
-  reg     [NUM_WINDOWS-1:0] ro_window_onehot;
-  reg     [     MAX_DW-1:0] ro_iosel;
+  wire    [GROUP_IDX_W-1:0] ro_group = {readout_window, ro_bit_q[BIT_W-1:GROUP_BIT_W]};
+  reg     [ NUM_GROUPS-1:0] ro_group_sel;
+  reg     [    GROUP_W-1:0] ro_bit_sel;
   integer                   io;
 
   always @(*) begin
-    for (io = 0; io < WINDOW_W; io = io + 1) begin
-      ro_bit_onehot[io] = ro_bit_q == io[BIT_W-1:0];
+    for (io = 0; io < NUM_GROUPS; io = io + 1) begin
+      ro_group_sel[io] = ~ro_busy_q | (ro_group == io[GROUP_IDX_W-1:0]);
     end
-    for (io = 0; io < NUM_WINDOWS; io = io + 1) begin
-      ro_window_onehot[io] = ~ro_busy_q | (readout_window == io[1:0]);
-    end
-    for (io = 0; io < MAX_DW; io = io + 1) begin
-      if (io < DW) begin
-        ro_iosel[io] = ro_window_onehot[io/WINDOW_W] & (~ro_busy_q | ro_bit_onehot[io%WINDOW_W]);
-      end else begin
-        ro_iosel[io] = 1'b1;
-      end
+    for (io = 0; io < GROUP_W; io = io + 1) begin
+      ro_bit_sel[io] = ~ro_busy_q | (ro_bit_q[GROUP_BIT_W-1:0] == io[GROUP_BIT_W-1:0]);
     end
   end
 
   assign readout_busy = ro_busy_q;
   assign readout_data = ro_data_q;
-  assign iosel        = ro_iosel;
+  assign iosel_group  = ro_group_sel;
+  assign iosel_bit    = ro_bit_sel;
 
 endmodule

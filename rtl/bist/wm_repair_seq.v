@@ -13,7 +13,8 @@ module wm_repair_seq (
     seq_eng_cmd_only,
     seq_eng_skip_walk,
     seq_eng_halt,
-    seq_iosel,
+    seq_iosel_group,
+    seq_iosel_bit,
     eng_done,
     lag_fail,
     lag_addr,
@@ -105,7 +106,8 @@ module wm_repair_seq (
   output seq_eng_cmd_only;
   output seq_eng_skip_walk;
   output seq_eng_halt;
-  output [MAX_DW-1:0] seq_iosel;
+  output [MAX_GROUPS-1:0] seq_iosel_group;
+  output [IO_GROUP_W-1:0] seq_iosel_bit;
   input eng_done;
   input lag_fail;
   input [AW-1:0] lag_addr;
@@ -500,14 +502,13 @@ module wm_repair_seq (
     for (mem = 0; mem < NMEM; mem = mem + 1) seq_mask[mem] = seq_mem_q == mem[CMD_IDX_W-1:0];
   end
 
-  // Decode the compare mask, all ones outside group and I/O sub-runs
+  // Decode the compare mask as groups and bits, all ones outside group and I/O sub-runs
   // The mask changes only while the engine is idle between sub-runs, so its path to the collar
   // compares can carry a multicycle exception.
 
   wire                     seq_open = ~seq_in_sub | seq_verify_phase;
   reg     [MAX_GROUPS-1:0] seq_group_open;
   reg     [IO_GROUP_W-1:0] seq_bit_open;
-  reg     [    MAX_DW-1:0] seq_compare_mask;
   integer                  io;
 
   always @(*) begin
@@ -516,9 +517,6 @@ module wm_repair_seq (
     end
     for (io = 0; io < IO_GROUP_W; io = io + 1) begin
       seq_bit_open[io] = seq_open | seq_group_phase | (seq_io_q[IO_BIT_W-1:0] == io[IO_BIT_W-1:0]);
-    end
-    for (io = 0; io < MAX_DW; io = io + 1) begin
-      seq_compare_mask[io] = seq_group_open[io/IO_GROUP_W] & seq_bit_open[io%IO_GROUP_W];
     end
   end
 
@@ -558,7 +556,8 @@ module wm_repair_seq (
   assign seq_eng_cmd_only  = (seq_state_q == SQ_ENABLE) | (seq_state_q == SQ_RELEASE);
   assign seq_eng_skip_walk = seq_in_sub | (seq_state_q == SQ_RELEASE);
   assign seq_eng_halt      = seq_abort_q | (seq_in_sub & an_overflow & ~seq_spare_q);
-  assign seq_iosel         = seq_compare_mask;
+  assign seq_iosel_group   = seq_group_open;
+  assign seq_iosel_bit     = seq_bit_open;
 
   assign an_clear          = (seq_state_q == SQ_READ) & ch_ack;
   assign an_reload         = seq_state_q == SQ_RELOAD;
