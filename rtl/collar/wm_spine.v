@@ -45,24 +45,22 @@ module wm_spine #(
 
   localparam integer LAST_STAGE = max_stage_count(0);
 
-  // Return whether a collar taps the spine at a stage count
-  function integer depth_used;
-    input integer depth;
-    integer index;
-    begin
-      depth_used = 0;
-      for (index = 0; index < NMEM; index = index + 1) begin
-        if (stage_count(index) == depth) depth_used = 1;
-      end
-    end
-  endfunction
+  // Stage words and held data, stage 0 being the controller's issue register
+  // A stage registers the op and the command field of every word, but the address and class
+  // values only of reads and writes. Its held data is the collar input register of its depth
+  // and also feeds the next stage, so commands never reach the held address that a clamp and
+  // the readout rely on.
+  localparam integer FIELD_LSB = 2;
+  localparam integer FIELD_W = CMD_LSB + CMD_W;
 
-  // Forward word of every stage, stage 0 being the controller's issue register
-  wire [LAST_STAGE*WORD_W-1:0] sp_stage;
+  wire [      LAST_STAGE*OP_W-1:0] sp_op_stage;
+  wire [   LAST_STAGE*FIELD_W-1:0] sp_field_stage;
+  wire [(LAST_STAGE+1)*DATA_W-1:0] sp_held;
 
-  assign sp_stage[0+:WORD_W] = {sp_op, sp_addr, sp_x, sp_y};
+  assign sp_op_stage[0+:OP_W]       = sp_op;
+  assign sp_field_stage[0+:FIELD_W] = sp_addr[FIELD_W-1:0];
+  assign sp_held[0+:DATA_W]         = {sp_addr, sp_x, sp_y};
 
-  // Forward stages, shared by the collars that tap them
   genvar k;
   generate
     if (LAST_STAGE == 1) begin : g_no_stage
@@ -70,54 +68,59 @@ module wm_spine #(
     end
 
     for (k = 1; k < LAST_STAGE; k = k + 1) begin : g_stage
-      reg [  OP_W-1:0] sp_op_q;
-      reg [DATA_W-1:0] sp_data_q;
+      reg [   OP_W-1:0] sp_op_q;
+      reg [FIELD_W-1:0] sp_field_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           sp_op_q <= OP_IDLE;
         end else begin
-          sp_op_q <= sp_stage[(k-1)*WORD_W+DATA_W+:OP_W];
+          sp_op_q <= sp_op_stage[(k-1)*OP_W+:OP_W];
         end
       end
 
       always @(posedge clk) begin
-        sp_data_q <= sp_stage[(k-1)*WORD_W+:DATA_W];
+        sp_field_q <= sp_field_stage[(k-1)*FIELD_W+:FIELD_W];
       end
 
-      assign sp_stage[k*WORD_W+:WORD_W] = {sp_op_q, sp_data_q};
+      assign sp_op_stage[k*OP_W+:OP_W]          = sp_op_q;
+      assign sp_field_stage[k*FIELD_W+:FIELD_W] = sp_field_q;
+    end
+
+    // Hold the address and class values of the last read or write at each stage
+    for (k = 1; k <= LAST_STAGE; k = k + 1) begin : g_held
+      wire [  OP_W-1:0] held_op = sp_op_stage[(k-1)*OP_W+:OP_W];
+      wire              held_clk;
+      reg  [DATA_W-1:0] sp_held_q;
+
+      wm_clk_gate u_held_gate (
+          .clk    (clk),
+          .en     ((held_op == OP_READ) || (held_op == OP_WRITE)),
+          .test_en(1'b0),
+          .gclk   (held_clk)
+      );
+
+      always @(posedge held_clk) begin
+        sp_held_q <= sp_held[(k-1)*DATA_W+:DATA_W];
+      end
+
+      assign sp_held[k*DATA_W+:DATA_W] = sp_held_q;
     end
   endgenerate
 
-  // Hold the address and class values of the last read or write at each depth. These are the
-  // collars' input registers, shared by every collar that taps the spine at that depth.
-  wire [(LAST_STAGE+1)*DATA_W-1:0] sp_held;
+  // Form each stage's tap word from its op, command field and held data. Collars decode only
+  // the op and the command field of a tap word.
+  wire [LAST_STAGE*WORD_W-1:0] sp_stage;
 
-  assign sp_held[0+:DATA_W] = {DATA_W{1'b0}};
-
-  genvar d;
+  genvar t;
   generate
-    for (d = 1; d <= LAST_STAGE; d = d + 1) begin : g_held
-      if (depth_used(d) != 0) begin : g_used
-        wire [  OP_W-1:0] held_op = sp_stage[(d-1)*WORD_W+DATA_W+:OP_W];
-        wire              held_clk;
-        reg  [DATA_W-1:0] sp_held_q;
-
-        wm_clk_gate u_held_gate (
-            .clk    (clk),
-            .en     ((held_op == OP_READ) || (held_op == OP_WRITE)),
-            .test_en(1'b0),
-            .gclk   (held_clk)
-        );
-
-        always @(posedge held_clk) begin
-          sp_held_q <= sp_stage[(d-1)*WORD_W+:DATA_W];
-        end
-
-        assign sp_held[d*DATA_W+:DATA_W] = sp_held_q;
-      end else begin : g_unused
-        assign sp_held[d*DATA_W+:DATA_W] = {DATA_W{1'b0}};
-      end
+    for (t = 0; t < LAST_STAGE; t = t + 1) begin : g_tap
+      assign sp_stage[t*WORD_W+:WORD_W] = {
+        sp_op_stage[t*OP_W+:OP_W],
+        sp_held[t*DATA_W+FIELD_LSB+FIELD_W+:DATA_W-FIELD_LSB-FIELD_W],
+        sp_field_stage[t*FIELD_W+:FIELD_W],
+        sp_held[t*DATA_W+:FIELD_LSB]
+      };
     end
   endgenerate
 
