@@ -274,8 +274,9 @@ reaches on that shape.
 ``rep_abort_start`` aborts one S72 repair at delays of 0 to 320 cycles from the
 first cycle of its repair isolation, which stops it while the segment is read,
 the spares are test-mapped or the first sub-runs run, and then at delays of up
-to 40,000 cycles after its ports have dropped the test-mapped spares, which
-stops the main pass. Every abort ends ABORTED with the segment as read, and a
+to 40,000 cycles after its ports have dropped the test-mapped spares and
+stayed still for 32 cycles, which stops the main pass outside a chain
+rotation. Every abort ends ABORTED with the segment as read, and a
 last run repairs the memory. ``rep_all_spares_used`` loads a record that puts
 every T128 spare in service, so the repair of a new fail skips the spare pass.
 

@@ -230,11 +230,13 @@ endtask
 
 // Abort once the memory's ports have shown the target for 32 cycles, then DELAY cycles more
 // The start step instead counts DELAY from the first cycle of the repair isolation, and the
-// main step from the end of the spare pass of a memory with a blank segment.
+// main step from the end of the spare pass of a memory with a blank segment, once its ports
+// have stayed still for 32 cycles.
 task automatic start_and_wait_step(input logic [63:0] mask, input integer g, input string step, input integer delay,
                                    input logic [63:0] target);
   integer stable;
   longint start;
+  logic [SPARE_FIELDS*16-1:0] previous;
   for (int c = 0; c < NC; c = c + 1) set_repair_bit(c, 1'b1);
   bist_select(mask);
   window_arm = window_arm + 1;
@@ -260,9 +262,18 @@ task automatic start_and_wait_step(input logic [63:0] mask, input integer g, inp
   if (stable < 32) fail($sformatf("memory %0d never showed the %s step on its repair ports", g, step));
 
   // Wait for the main pass, which puts back the blank segment of the memory
+  // The ports can show no spare in service while the rotation that writes the blank segment
+  // back still shifts it, so wait until they have not moved for 32 cycles.
   if (step == "main") begin
-    while (in_service(port_fields(g)) != '0 && cycle - start < script_run_limit) @(posedge clk);
-    if (in_service(port_fields(g)) != '0) fail($sformatf("memory %0d never left its spare pass", g));
+    stable = 0;
+    previous = port_fields(g);
+    while (stable < 32 && cycle - start < script_run_limit) begin
+      @(posedge clk);
+      if (in_service(port_fields(g)) == '0 && port_fields(g) == previous) stable = stable + 1;
+      else stable = 0;
+      previous = port_fields(g);
+    end
+    if (stable < 32) fail($sformatf("memory %0d never left its spare pass", g));
   end
   note($sformatf("memory %0d in the %s step at cycle %0d, stopped in %0d cycles", g, step, cycle, delay));
   clk_wait(delay);
