@@ -440,7 +440,8 @@ and notes waivers whose point is now covered.
 
 Functional coverage sits in ``dv/tb/wm_cover.sv``, compiled only with
 ``WM_COVERAGE`` and bound into the design. It samples what software and the
-ports see, never a value it then checks.
+ports see, and for the power-on load the fuse controller's chain request,
+never a value it then checks.
 
 .. list-table::
    :header-rows: 1
@@ -465,9 +466,11 @@ ports see, never a value it then checks.
      - op 0 to 5 of the element
    * - ``cg_load_reset``
      - at the assertion of ``rst_n``, ``trst_n`` or any WRSTN during the
-       power-on load, from the eFuse port
+       power-on load, from the eFuse port and the fuse controller's chain
+       request
      - reset kind against the phase: before the first read, a read in flight,
-       between reads, after the last read
+       between reads, after the last read, and a record being applied to its
+       segment (a chain access of the fuse controller in flight)
    * - ``cg_prog_reset``
      - at the assertion of a reset during fuse programming, from the eFuse port
        and ``test_active``

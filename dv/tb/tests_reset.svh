@@ -27,6 +27,8 @@ always @(negedge clk) begin : program_phase_watch
 end
 
 // Power-on load phase at the eFuse port, the bins of cg_load_reset
+// The apply bin is read from the fuse controller's chain request, because the repair ports
+// also move in the first cycles after reset, before any record has been read.
 integer load_reads_base;
 longint load_last_ready;
 
@@ -34,6 +36,7 @@ always @(negedge clk) if (efuse_ready === 1'b1) load_last_ready = cycle;
 
 function automatic string load_bin();
   if (func_rst_n === 1'b1) load_bin = "none";
+  else if (|u_dut.u_core.fc_ch_req) load_bin = "apply";
   else if (u_efuse.reads == load_reads_base) load_bin = "wait_read";
   else if (u_efuse.read_count > 0 || cycle - load_last_ready < 2) load_bin = "read";
   else if (u_efuse.reads - load_reads_base >= FUSE_WORDS) load_bin = "after_reads";

@@ -201,7 +201,8 @@ module wm_cover_core (
     input logic [5:0] efuse_addr,
     input logic       efuse_ready,
     input logic       efuse_pgm,
-    input logic [10:0] efuse_bit
+    input logic [10:0] efuse_bit,
+    input logic       fuse_chain_req
 );
 
   typedef enum int {
@@ -215,7 +216,8 @@ module wm_cover_core (
     LOAD_WAIT = 1,
     LOAD_READ = 2,
     LOAD_GAP = 3,
-    LOAD_TAIL = 4
+    LOAD_TAIL = 4,
+    LOAD_APPLY = 5
   } load_phase_t;
 
   typedef enum int {
@@ -239,6 +241,7 @@ module wm_cover_core (
       bins read = {LOAD_READ};
       bins between_reads = {LOAD_GAP};
       bins after_reads = {LOAD_TAIL};
+      bins apply = {LOAD_APPLY};
     }
     x_load: cross cp_kind, cp_phase;
   endgroup
@@ -274,6 +277,9 @@ module wm_cover_core (
 
   // Follow the power-on load from the eFuse port
   // The load waits for its first read from the release of rst_n, so reset enters that phase.
+  // A record is being applied while the fuse controller requests a chain access. The repair
+  // ports cannot show it, because they also move in the first cycles after reset, before any
+  // record has been read.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_phase <= LOAD_WAIT;
@@ -324,7 +330,7 @@ module wm_cover_core (
   end
 
   function automatic void sample_reset(int kind);
-    if (load_phase != LOAD_NONE) cov_load_reset.sample(kind, load_phase);
+    if (load_phase != LOAD_NONE) cov_load_reset.sample(kind, fuse_chain_req ? LOAD_APPLY : load_phase);
     if (prog_phase != PROG_NONE) cov_prog_reset.sample(kind, prog_phase);
   endfunction
 
@@ -376,7 +382,8 @@ bind wm_mbist_core wm_cover_core u_cover_core (
     .efuse_addr(efuse_addr),
     .efuse_ready(efuse_ready),
     .efuse_pgm(efuse_pgm),
-    .efuse_bit(efuse_bit)
+    .efuse_bit(efuse_bit),
+    .fuse_chain_req(|fc_ch_req)
 );
 
 `endif
