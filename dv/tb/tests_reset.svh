@@ -133,6 +133,7 @@ endfunction
 // Wait for the power-on load to reach one phase; false on a time-out
 task automatic wait_load_phase(input string phase, input integer g, output bit reached);
   longint start;
+  integer busy;
   start = cycle;
   reached = 1'b0;
   case (phase)
@@ -155,9 +156,15 @@ task automatic wait_load_phase(input string phase, input integer g, output bit r
         @(negedge clk);
       reached = func_rst_n === 1'b0 && u_efuse.reads == load_reads_base + FUSE_WORDS;
     end
+    // Land eight cycles into the first chain access of the load, which applies the first record
+    // The ports show the record only as that access ends, so they cannot place the reset inside it.
     default: begin
-      while (in_service(port_fields(g)) == '0 && func_rst_n !== 1'b1 && cycle - start < 5000) @(negedge clk);
-      reached = func_rst_n === 1'b0 && in_service(port_fields(g)) != '0;
+      busy = 0;
+      while (busy < 8 && func_rst_n !== 1'b1 && cycle - start < 5000) begin
+        @(negedge clk);
+        busy = |u_dut.u_core.fc_ch_req ? busy + 1 : 0;
+      end
+      reached = func_rst_n === 1'b0 && busy == 8;
     end
   endcase
 endtask
