@@ -266,17 +266,19 @@ module wm_cover_core (
   cg_load_reset cov_load_reset = new;
   cg_prog_reset cov_prog_reset = new;
 
+  localparam logic [6:0] FUSE_WORDS = 7'd64;
+
   load_phase_t load_phase;
   prog_phase_t prog_phase;
   logic read_pending;
-  logic [1:0] since_ready;
-  logic last_word_done;
+  logic [6:0] words_read;
   logic test_active_seen;
   logic [3:0] wrstn_seen;
   logic [5:0] record_word;
 
   // Follow the power-on load from the eFuse port
   // The load waits for its first read from the release of rst_n, so reset enters that phase.
+  // A read counts until the cycle after its data, as the testbench's load phases do.
   // A record is being applied while the fuse controller requests a chain access. The repair
   // ports cannot show it, because they also move in the first cycles after reset, before any
   // record has been read.
@@ -284,19 +286,15 @@ module wm_cover_core (
     if (!rst_n) begin
       load_phase <= LOAD_WAIT;
       read_pending <= 1'b0;
-      since_ready <= 2'd0;
-      last_word_done <= 1'b0;
+      words_read <= 7'd0;
     end else if (repair_ready) begin
       load_phase <= LOAD_NONE;
     end else begin
       if (efuse_rd) read_pending <= 1'b1;
       else if (efuse_ready) read_pending <= 1'b0;
-      if (efuse_ready) since_ready <= 2'd0;
-      else if (since_ready != 2'd3) since_ready <= since_ready + 2'd1;
-      if (efuse_rd && efuse_addr == 6'd63) last_word_done <= 1'b1;
-      if (last_word_done && !read_pending) load_phase <= LOAD_TAIL;
-      else if (efuse_rd || read_pending || (load_phase != LOAD_WAIT && since_ready < 2'd2))
-        load_phase <= LOAD_READ;
+      if (efuse_rd && words_read != FUSE_WORDS) words_read <= words_read + 7'd1;
+      if (words_read == FUSE_WORDS && !read_pending && !efuse_ready) load_phase <= LOAD_TAIL;
+      else if (efuse_rd || read_pending || efuse_ready) load_phase <= LOAD_READ;
       else if (load_phase != LOAD_WAIT) load_phase <= LOAD_GAP;
       else load_phase <= LOAD_WAIT;
     end
