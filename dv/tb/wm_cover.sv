@@ -201,7 +201,8 @@ module wm_cover_core (
     input logic [5:0] efuse_addr,
     input logic       efuse_ready,
     input logic       efuse_pgm,
-    input logic [10:0] efuse_bit
+    input logic [10:0] efuse_bit,
+    input logic       fuse_chain_req
 );
 
   typedef enum int {
@@ -215,7 +216,8 @@ module wm_cover_core (
     LOAD_WAIT = 1,
     LOAD_READ = 2,
     LOAD_GAP = 3,
-    LOAD_TAIL = 4
+    LOAD_TAIL = 4,
+    LOAD_APPLY = 5
   } load_phase_t;
 
   typedef enum int {
@@ -239,6 +241,7 @@ module wm_cover_core (
       bins read = {LOAD_READ};
       bins between_reads = {LOAD_GAP};
       bins after_reads = {LOAD_TAIL};
+      bins apply = {LOAD_APPLY};
     }
     x_load: cross cp_kind, cp_phase;
   endgroup
@@ -263,34 +266,35 @@ module wm_cover_core (
   cg_load_reset cov_load_reset = new;
   cg_prog_reset cov_prog_reset = new;
 
+  localparam logic [6:0] FUSE_WORDS = 7'd64;
+
   load_phase_t load_phase;
   prog_phase_t prog_phase;
   logic read_pending;
-  logic [1:0] since_ready;
-  logic last_word_done;
+  logic [6:0] words_read;
   logic test_active_seen;
   logic [3:0] wrstn_seen;
   logic [5:0] record_word;
 
   // Follow the power-on load from the eFuse port
   // The load waits for its first read from the release of rst_n, so reset enters that phase.
+  // A read counts until the cycle after its data, as the testbench's load phases do.
+  // A record is being applied while the fuse controller requests a chain access. The repair
+  // ports cannot show it, because they also move in the first cycles after reset, before any
+  // record has been read.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_phase <= LOAD_WAIT;
       read_pending <= 1'b0;
-      since_ready <= 2'd0;
-      last_word_done <= 1'b0;
+      words_read <= 7'd0;
     end else if (repair_ready) begin
       load_phase <= LOAD_NONE;
     end else begin
       if (efuse_rd) read_pending <= 1'b1;
       else if (efuse_ready) read_pending <= 1'b0;
-      if (efuse_ready) since_ready <= 2'd0;
-      else if (since_ready != 2'd3) since_ready <= since_ready + 2'd1;
-      if (efuse_rd && efuse_addr == 6'd63) last_word_done <= 1'b1;
-      if (last_word_done && !read_pending) load_phase <= LOAD_TAIL;
-      else if (efuse_rd || read_pending || (load_phase != LOAD_WAIT && since_ready < 2'd2))
-        load_phase <= LOAD_READ;
+      if (efuse_rd && words_read != FUSE_WORDS) words_read <= words_read + 7'd1;
+      if (words_read == FUSE_WORDS && !read_pending && !efuse_ready) load_phase <= LOAD_TAIL;
+      else if (efuse_rd || read_pending || efuse_ready) load_phase <= LOAD_READ;
       else if (load_phase != LOAD_WAIT) load_phase <= LOAD_GAP;
       else load_phase <= LOAD_WAIT;
     end
@@ -324,7 +328,7 @@ module wm_cover_core (
   end
 
   function automatic void sample_reset(int kind);
-    if (load_phase != LOAD_NONE) cov_load_reset.sample(kind, load_phase);
+    if (load_phase != LOAD_NONE) cov_load_reset.sample(kind, fuse_chain_req ? LOAD_APPLY : load_phase);
     if (prog_phase != PROG_NONE) cov_prog_reset.sample(kind, prog_phase);
   endfunction
 
@@ -376,7 +380,8 @@ bind wm_mbist_core wm_cover_core u_cover_core (
     .efuse_addr(efuse_addr),
     .efuse_ready(efuse_ready),
     .efuse_pgm(efuse_pgm),
-    .efuse_bit(efuse_bit)
+    .efuse_bit(efuse_bit),
+    .fuse_chain_req(|fc_ch_req)
 );
 
 `endif
