@@ -8,6 +8,7 @@ module wm_secded_dec (
 );
 
   `include "wm_secded.vh"
+  `include "wm_secded_terms.vh"
 
   input [SECDED_CODE_W-1:0] code;
   output [SECDED_DATA_W-1:0] data;
@@ -23,12 +24,27 @@ module wm_secded_dec (
   wire [ NIBBLE_VALUES-1:0] dec_high;
   wire [ SECDED_DATA_W-1:0] dec_data_hit;
 
-  // Form the syndrome
+  // Form the parity terms, split per bit so the terms that read earlier terms form no loop
+  // in simulation
+  wire [  SECDED_TERMS-1:0] dec_term  /* verilator split_var */;
+
+  assign dec_term[SECDED_CODE_W-1:0] = code;
+
+  genvar g;
+  generate
+    for (g = 0; g < SECDED_GATES; g = g + 1) begin : g_term
+      localparam [SECDED_TERM_INDEX_W-1:0] FIRST =
+          SECDED_GATE_INPUTS[(2*g+1)*SECDED_TERM_INDEX_W+:SECDED_TERM_INDEX_W];
+      localparam [SECDED_TERM_INDEX_W-1:0] SECOND = SECDED_GATE_INPUTS[2*g*SECDED_TERM_INDEX_W+:SECDED_TERM_INDEX_W];
+      assign dec_term[SECDED_CODE_W+g] = dec_term[FIRST] ^ dec_term[SECOND];
+    end
+  endgenerate
+
+  // Take the syndrome from the roots
   genvar k;
   generate
     for (k = 0; k < SECDED_CHECK_W; k = k + 1) begin : g_syndrome
-      localparam [SECDED_DATA_W-1:0] MASK = wm_secded_mask(SECDED_COLUMNS, k);
-      assign dec_syndrome[k] = code[SECDED_DATA_W+k] ^ (^(code[SECDED_DATA_W-1:0] & MASK));
+      assign dec_syndrome[k] = dec_term[SECDED_ROOTS[k*SECDED_TERM_INDEX_W+:SECDED_TERM_INDEX_W]];
     end
   endgenerate
 

@@ -43,19 +43,6 @@ function [SECDED_DATA_W*SECDED_CHECK_W-1:0] wm_secded_columns;
   end
 endfunction
 
-// Return the data bits covered by check bit k
-function [SECDED_DATA_W-1:0] wm_secded_mask;
-  input [SECDED_DATA_W*SECDED_CHECK_W-1:0] columns;
-  input integer check;
-  integer index;
-  begin
-    wm_secded_mask = {SECDED_DATA_W{1'b0}};
-    for (index = 0; index < SECDED_DATA_W; index = index + 1) begin
-      wm_secded_mask[index] = columns[index*SECDED_CHECK_W+check];
-    end
-  end
-endfunction
-
 // Return the syndromes of a correctable error: a data bit's column or a weight-one value
 function [SECDED_SYNDROMES-1:0] wm_secded_single_table;
   input [SECDED_DATA_W*SECDED_CHECK_W-1:0] columns;
