@@ -407,10 +407,22 @@ module wm_regmap (
       .q    (cfg_budget)
   );
 
+  // Decode the table word index
+  // The run selection, weight and result tables share one decode for writes and reads.
+  localparam integer TABLE_WORDS = 8;
+
+  wire [TABLE_WORDS-1:0] table_word_s;
+
+  genvar w;
+  generate
+    for (w = 0; w < TABLE_WORDS; w = w + 1) begin : g_table_word
+      assign table_word_s[w] = (acc_glob_s[2:0] == w);
+    end
+  endgenerate
+
   // Run selection words
   wire [63:0] run_sel_all_s;
 
-  genvar w;
   generate
     for (w = 0; w < SEL_WORDS; w = w + 1) begin : g_run_sel
       localparam integer SW = (NM - 32 * w > 32) ? 32 : NM - 32 * w;
@@ -442,7 +454,7 @@ module wm_regmap (
       ) u_weight (
           .clk  (clk),
           .rst_n(rst_n),
-          .en   (wr_idle_s & sel_weight_s & (acc_glob_s[2:0] == w)),
+          .en   (wr_idle_s & sel_weight_s & table_word_s[w]),
           .d    (load_weight_s),
           .q    (cfg_weight[32*w+:WW])
       );
@@ -486,7 +498,15 @@ module wm_regmap (
   assign ps_raddr     = acc_glob_s[PROG_ADDR_W-1:0];
 
   // Controller blocks
-  wire [4*32-1:0] ctrl_rdata_s;
+  wire [      4*32-1:0] ctrl_rdata_s;
+  wire [CREG_COUNT-1:0] creg_read_s;
+
+  genvar r;
+  generate
+    for (r = 0; r < CREG_COUNT; r = r + 1) begin : g_creg_read
+      assign creg_read_s[r] = (acc_creg_s == r);
+    end
+  endgenerate
 
   generate
     for (c = 0; c < 4; c = c + 1) begin : g_ctrl
@@ -506,7 +526,12 @@ module wm_regmap (
         wire [STOP_AT_W-1:0] stop_at_s;
         wire [ROUT_W-1:0] readout_s;
         wire [CST_W-1:0] state_s;
-        reg [31:0] rdata_s;
+        wire [CREG_COUNT-1:0] read_sel_s;
+        reg [31:0] head_word_s;
+        reg [31:0] map_word_s;
+        reg [31:0] dstat_word_s;
+        reg [31:0] rctrl_word_s;
+        reg [31:0] cstat_word_s;
 
         wm_regmap_field #(
             .WIDTH(CFG_STORED_W)
@@ -585,44 +610,51 @@ module wm_regmap (
         assign state_s = (ctrl_state[c*CST_W+:CST_W] == CST_IDLE && sched_busy[c]) ?
             CST_ADMIT : ctrl_state[c*CST_W+:CST_W];
 
-        // Read controller registers
+        // Assemble the words of the registers with several fields
         always @(*) begin
-          rdata_s = 32'd0;
-          case (acc_creg_s)
-            CREG_CFG: rdata_s[CFG_W-1:0] = cfg_s;
-            CREG_PAUSE: rdata_s[PAUSE_W-1:0] = pause_s;
-            CREG_DIAG_START: rdata_s[DIAG_N_W-1:0] = diag_start_s;
-            CREG_STOP_AT: rdata_s[STOP_AT_W-1:0] = stop_at_s;
-            CREG_DIAG_HEAD: begin
-              rdata_s[STOP_AT_W-1:0]  = ctrl_diag_head[c*STOP_AT_W+:STOP_AT_W];
-              rdata_s[DIAG_VALID_BIT] = ctrl_diag_head_valid[c];
-            end
-            CREG_DIAG_MAP:
-            rdata_s[MAX_MEMS-1:0] = ctrl_diag_map[c*MAX_MEMS+:MAX_MEMS] & {MAX_MEMS{ctrl_diag_head_valid[c]}};
-            CREG_DIAG_STATUS: begin
-              rdata_s[DSTAT_COUNT_LSB+:DIAG_COUNT_W]        = ctrl_diag_count[c*DIAG_COUNT_W+:DIAG_COUNT_W];
-              rdata_s[DSTAT_OVERFLOW_BIT] = ctrl_diag_overflow[c];
-              rdata_s[DSTAT_STOPPED_BIT] = ctrl_diag_stopped[c];
-              rdata_s[DSTAT_FILLED_BIT] = ctrl_diag_filled[c];
-              rdata_s[DSTAT_DROPPED_LSB+:DROP_W] = ctrl_diag_dropped[c*DROP_W+:DROP_W];
-            end
-            CREG_READOUT_CTRL: begin
-              rdata_s[ROUT_W-1:0]  = readout_s;
-              rdata_s[ROUT_GO_BIT] = ctrl_readout_busy[c];
-            end
-            CREG_READOUT_DATA: rdata_s = ctrl_readout_data[c*REG_DATA_W+:REG_DATA_W];
-            CREG_CTRL_STATUS: begin
-              rdata_s[CSTAT_STATE_LSB+:CST_W]     = state_s;
-              rdata_s[CSTAT_ELEM_LSB+:ELEM_IDX_W] = ctrl_element[c*ELEM_IDX_W+:ELEM_IDX_W];
-              rdata_s[CSTAT_BUSY_BIT]             = sched_busy[c];
-              rdata_s[CSTAT_WRAPPER_ABORT_BIT]    = ctrl_wrapper_abort[c];
-            end
-            CREG_REPAIR_STATUS: rdata_s[RSTAT_W-1:0] = ctrl_repair_status[c*RSTAT_W+:RSTAT_W];
-            default: rdata_s = 32'd0;
-          endcase
+          head_word_s = 32'd0;
+          head_word_s[STOP_AT_W-1:0] = ctrl_diag_head[c*STOP_AT_W+:STOP_AT_W];
+          head_word_s[DIAG_VALID_BIT] = ctrl_diag_head_valid[c];
+
+          map_word_s = 32'd0;
+          map_word_s[MAX_MEMS-1:0]                    = ctrl_diag_map[c*MAX_MEMS+:MAX_MEMS] &
+              {MAX_MEMS{ctrl_diag_head_valid[c]}};
+
+          dstat_word_s = 32'd0;
+          dstat_word_s[DSTAT_COUNT_LSB+:DIAG_COUNT_W] = ctrl_diag_count[c*DIAG_COUNT_W+:DIAG_COUNT_W];
+          dstat_word_s[DSTAT_OVERFLOW_BIT] = ctrl_diag_overflow[c];
+          dstat_word_s[DSTAT_STOPPED_BIT] = ctrl_diag_stopped[c];
+          dstat_word_s[DSTAT_FILLED_BIT] = ctrl_diag_filled[c];
+          dstat_word_s[DSTAT_DROPPED_LSB+:DROP_W] = ctrl_diag_dropped[c*DROP_W+:DROP_W];
+
+          rctrl_word_s = 32'd0;
+          rctrl_word_s[ROUT_W-1:0] = readout_s;
+          rctrl_word_s[ROUT_GO_BIT] = ctrl_readout_busy[c];
+
+          cstat_word_s = 32'd0;
+          cstat_word_s[CSTAT_STATE_LSB+:CST_W] = state_s;
+          cstat_word_s[CSTAT_ELEM_LSB+:ELEM_IDX_W] = ctrl_element[c*ELEM_IDX_W+:ELEM_IDX_W];
+          cstat_word_s[CSTAT_BUSY_BIT] = sched_busy[c];
+          cstat_word_s[CSTAT_WRAPPER_ABORT_BIT] = ctrl_wrapper_abort[c];
         end
 
-        assign ctrl_rdata_s[c*32+:32] = rdata_s & {32{acc_this_s}};
+        // Read controller registers
+        // Each register select includes this controller's select, so the data bits need no
+        // second gate before the words are ORed.
+        assign read_sel_s = creg_read_s & {CREG_COUNT{acc_this_s}};
+        assign ctrl_rdata_s[c*32+:32] =
+            ({32{read_sel_s[CREG_CFG]}} & {{(32 - CFG_W) {1'b0}}, cfg_s}) |
+            ({32{read_sel_s[CREG_PAUSE]}} & {{(32 - PAUSE_W) {1'b0}}, pause_s}) |
+            ({32{read_sel_s[CREG_DIAG_START]}} & {{(32 - DIAG_N_W) {1'b0}}, diag_start_s}) |
+            ({32{read_sel_s[CREG_STOP_AT]}} & {{(32 - STOP_AT_W) {1'b0}}, stop_at_s}) |
+            ({32{read_sel_s[CREG_DIAG_HEAD]}} & head_word_s) |
+            ({32{read_sel_s[CREG_DIAG_MAP]}} & map_word_s) |
+            ({32{read_sel_s[CREG_DIAG_STATUS]}} & dstat_word_s) |
+            ({32{read_sel_s[CREG_READOUT_CTRL]}} & rctrl_word_s) |
+            ({32{read_sel_s[CREG_READOUT_DATA]}} & ctrl_readout_data[c*REG_DATA_W+:REG_DATA_W]) |
+            ({32{read_sel_s[CREG_CTRL_STATUS]}} & cstat_word_s) |
+            ({32{read_sel_s[CREG_REPAIR_STATUS]}} &
+             {{(32 - RSTAT_W) {1'b0}}, ctrl_repair_status[c*RSTAT_W+:RSTAT_W]});
       end else begin : g_absent
         assign ctrl_rdata_s[c*32+:32] = 32'd0;
       end
@@ -651,6 +683,24 @@ module wm_regmap (
     status_s[STATUS_ABORTED_BIT]      = sched_aborted;
   end
 
+  // Read the run selection, weight and result words
+  reg     [31:0] table_rdata_s;
+  integer        word;
+
+  always @(*) begin
+    table_rdata_s = 32'd0;
+    for (word = 0; word < NUM_WEIGHT_REGS; word = word + 1) begin
+      table_rdata_s = table_rdata_s |
+          ({32{sel_weight_s & table_word_s[word]}} & weight_all_s[word*32+:32]);
+    end
+    for (word = 0; word < NUM_RESULT_REGS; word = word + 1) begin
+      table_rdata_s = table_rdata_s |
+          ({32{sel_result_s & table_word_s[word]}} & result_all_s[word*32+:32]);
+    end
+    table_rdata_s = table_rdata_s | ({32{sel_run_sel_s & ~acc_glob_s[0]}} & run_sel_all_s[31:0]) |
+        ({32{sel_run_sel_s & acc_glob_s[0]}} & run_sel_all_s[63:32]);
+  end
+
   // The selects are exclusive, so the words are combined without priority
   always @(*) begin
     glob_rdata_s = ({32{sel_id_s}} & REG_ID_VALUE) | ({32{sel_build_s}} & BUILD_VALUE) |
@@ -659,9 +709,7 @@ module wm_regmap (
         ({32{sel_irq_status_s}} & {{(32 - IRQ_W) {1'b0}}, irq_status_q}) |
         ({32{sel_irq_enable_s}} & {{(32 - IRQ_W) {1'b0}}, irq_enable_s}) |
         ({32{sel_budget_s}} & {{(32 - BUDGET_W) {1'b0}}, cfg_budget}) |
-        ({32{sel_run_sel_s}} & run_sel_all_s[acc_glob_s[0]*32+:32]) |
-        ({32{sel_weight_s}} & weight_all_s[acc_glob_s[2:0]*32+:32]) |
-        ({32{sel_result_s}} & result_all_s[acc_glob_s[2:0]*32+:32]) |
+        table_rdata_s |
         ({32{sel_prog_s}} & {{(32 - ELEM_W) {1'b0}}, ps_rdata}) |
         ({32{sel_fuse_status_s}} & fuse_status_s) |
         ({32{sel_repair_sel_s}} & {{(31 - RSEL_GO_BIT) {1'b0}}, rsel_busy,

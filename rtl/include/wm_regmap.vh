@@ -43,6 +43,7 @@ localparam [3:0] CREG_READOUT_CTRL = 4'h7;
 localparam [3:0] CREG_READOUT_DATA = 4'h8;
 localparam [3:0] CREG_CTRL_STATUS = 4'h9;
 localparam [3:0] CREG_REPAIR_STATUS = 4'hA;
+localparam integer CREG_COUNT = 11;
 
 localparam [31:0] REG_ID_VALUE = 32'h574D_0100;
 localparam [9:0] BUDGET_RESET = 10'h3FF;
