@@ -7,6 +7,7 @@ import itertools
 import pathlib
 import shutil
 import subprocess
+import tempfile
 
 DATA_W = 64
 CHECK_W = 8
@@ -113,6 +114,7 @@ def write_table(path, terms, roots):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="rtl/include/wm_secded_terms.vh")
+    parser.add_argument("--check", action="store_true", help="compare with --out instead of writing it")
     args = parser.parse_args()
 
     terms, roots, depth = build_terms()
@@ -121,11 +123,21 @@ def main():
     check_terms(terms, roots)
     print(f"secded_terms: {len(terms)} gates, syndrome depth {depth}, every bit matches its column")
 
+    # Write the table, formatted as make lint expects
     path = pathlib.Path(args.out)
-    write_table(path, terms, roots)
+    target = pathlib.Path(tempfile.mkdtemp()) / path.name if args.check else path
+    write_table(target, terms, roots)
     formatter = shutil.which("verible-verilog-format")
-    if formatter:
-        subprocess.run([formatter, "--flagfile=.verible-format", "--inplace", str(path)], check=True)
+    if not formatter:
+        raise SystemExit("secded_terms: verible-verilog-format is not on PATH")
+    subprocess.run([formatter, "--flagfile=.verible-format", "--inplace", str(target)], check=True)
+
+    # Compare with the committed table
+    if args.check:
+        if target.read_text() != path.read_text():
+            raise SystemExit(f"secded_terms: {path} differs from the generated table")
+        print(f"secded_terms: {path} matches the generated table")
+        return
     print(f"secded_terms: wrote {path}")
 
 
