@@ -194,8 +194,10 @@ def mask_of(indices):
     return sum(1 << index for index in indices)
 
 
-def program_fuses(state, lines, torn=None, record="program"):
-    """FUSE_CTRL.PROGRAM; torn asserts rst_n after that many pulses."""
+def program_fuses(state, lines, torn=None, record="program", cut=None):
+    """FUSE_CTRL.PROGRAM; torn asserts rst_n after that many pulses, and cut
+    (pulse, blows) asserts it during that pulse (-1 the last), which blows its
+    bit or not."""
     result = fuse.program(state.build, state.bits, state.segments)
     skipped, bad_index = state.fuse_status[4], state.fuse_status[3]
     if result.no_room:
@@ -205,6 +207,18 @@ def program_fuses(state, lines, torn=None, record="program"):
         lines.append("fuse %d %d %d %d %d" % state.fuse_status)
         lines.append("irq %03x %03x" % (IRQ_FUSE_DONE | IRQ_FUSE_ERR, IRQ_FUSE_ERR))
         lines.append(image_line(state.bits))
+        return
+    if cut is not None:
+        pulse = cut[0] % len(result.pulses)
+        for bit in result.pulses[:pulse + cut[1]]:
+            state.bits[bit] = 1
+        lines.append("program_cut %d %d %d" % (pulse, result.pulses[pulse], cut[1]))
+        reset_state(state)
+        lines.append("fuse %d %d %d %d %d" % state.fuse_status)
+        lines.append("irq %03x %03x" % (IRQ_FUSE_DONE | IRQ_FUSE_ERR, state.irq & IRQ_FUSE_ERR))
+        lines.append(image_line(state.bits))
+        for index in sorted(state.segments):
+            lines.append(segment_line(index, state.segments[index]))
         return
     if torn is not None:
         for bit in result.pulses[:torn]:
@@ -325,7 +339,7 @@ def script_text(script):
             state.stuck_fuses.add(step[1])
             lines.append("stuck_fuse %d" % step[1])
         elif kind in ("reset", "reset_timed", "reset_in_load", "refuse_in_load", "trst_in_load",
-                      "wrstn_in_load"):
+                      "wrstn_in_load", "reset_watch"):
             reset_state(state)
             lines.append(" ".join([kind] + [str(item) for item in step[1:]]))
             if kind == "reset_timed":
@@ -371,6 +385,8 @@ def script_text(script):
             lines.append("end_run")
         elif kind == "program":
             program_fuses(state, lines, step[1] if len(step) > 1 else None)
+        elif kind == "program_cut":
+            program_fuses(state, lines, cut=(step[1], step[2]))
         elif kind in ("program_under", "program_traffic"):
             program_fuses(state, lines, None,
                           "%s %s" % (kind, " ".join(str(item) for item in step[1])))
@@ -743,8 +759,40 @@ def script_list():
         hold_faults, [("reset",), ("load", 1), ("ctrl", 2, MATS, 1), ("run", [17], 1),
                       ("program_hold", "wsp", [18, 19]), ("reset",), ("run", [16, 17], 0)]))
 
+    scripts += load_and_cut_scripts()
     scripts += reset_scripts()
     scripts.append(random_script())
+    return scripts
+
+
+def load_and_cut_scripts():
+    """The power-on load watched at the ports, and rst_n in mid-pulse."""
+    scripts = []
+
+    # Power-on load without isolation, then under a wrapper hold of the T128 cluster
+    records = fuse.encode(S72, 0, {0: 12, 2: 40}) + fuse.encode(T128, 1, {0: 99, 1: 3})
+    scripts.append(Script(
+        "fuse_load_isolation", "power-on load of two records with test_active low and "
+        "functional requests reaching the macros, then with WS_SAFE on the T128 cluster",
+        "reduced", {1: {0: [cell(S72, 12, 0, 5, 1), cell(S72, 300, 2, 40, 0)],
+                        1: [cell(T128, 99, 1, 50, 1)]}},
+        [("preload", ones(records)), ("reset_watch", -1), ("reset_watch", 1), ("load", 1),
+         ("ctrl", 0, MATS, 0), ("ctrl", 1, MATS, 0), ("run", [0, 1, 2], 0)]))
+
+    # rst_n in a program pulse of START, of a data bit and of COMMIT, the bit
+    # blowing or not, each after a repair that finds the spare again
+    steps = setup((0, 1)) + [("run", [1], 1)]
+    for pulse in (0, 2, -1):
+        for blows in (0, 1):
+            steps += [("program_cut", pulse, blows), ("run", [1], 1)]
+    steps = steps[:-1] + [("run", [0, 1], 0), ("load", 2), ("run", [0], 1), ("program",),
+                          ("reset",), ("run", [0, 1], 0)]
+    scripts.append(Script(
+        "fuse_cut_pulse", "rst_n in the program pulse of START, of a data bit and of COMMIT "
+        "of a T128 record, with the bit blowing or not, then a programming and a power-on load",
+        "reduced", {1: {1: [cell(T128, 60, 1, 33, 0)]}, 2: {0: [cell(S72, 410, 1, 1, 1)]}},
+        steps))
+
     return scripts
 
 

@@ -746,6 +746,229 @@ task automatic check_load_time(input longint bound, input integer records);
   if (taken > bound) fail($sformatf("power-on load took %0d cycles, bound %0d", taken, bound));
 endtask
 
+// rst_n in the middle of the program pulse that follows PULSE completed ones.
+// The eFuse model blows the cut bit when BLOWS is set, since the macro decides.
+task automatic program_cut(input integer pulse, input integer bit_index, input bit blows);
+  integer base;
+  integer cuts;
+  integer rises;
+  longint start;
+  base = u_efuse.pulses;
+  cuts = u_efuse.cuts;
+  u_efuse.cut_blows = blows;
+  u_efuse.cut_expected = 1'b1;
+  fuse_program();
+  start = cycle;
+  while (u_efuse.pulses < base + pulse && cycle - start < 100000) @(negedge clk);
+  while (efuse_pgm !== 1'b1 && cycle - start < 100000) @(negedge clk);
+  if (efuse_pgm !== 1'b1) begin
+    fail($sformatf("program pulse %0d of the programming never started", pulse));
+    return;
+  end
+  check_eq("bit of the program pulse that the reset cuts", efuse_bit, bit_index);
+
+  // Assert rst_n between clk edges, three cycles into the pulse
+  clk_wait(3);
+  @(negedge clk);
+  #(CLK_HALF / 2);
+  rst_n = 1'b0;
+  #1;
+  note($sformatf("rst_n in program pulse %0d (bit %0d), the model macro %s the bit", pulse, bit_index,
+                 blows ? "blows" : "leaves"));
+  check_eq("efuse_pgm right after rst_n falls, before a clk edge", efuse_pgm, 1'b0);
+  check_eq("efuse_rd right after rst_n falls, before a clk edge", efuse_rd, 1'b0);
+  clk_wait(2);
+  @(negedge clk);
+  check_core_in_reset("two cycles into the rst_n that cut a pulse");
+  clk_wait(2);
+  @(negedge clk);
+  rises = 0;
+  rst_n = 1'b1;
+  fork
+    begin : count_rises
+      forever begin
+        @(posedge func_rst_n);
+        rises = rises + 1;
+      end
+    end
+  join_none
+  wait_repair_ready(5000);
+  clk_wait(4);
+  disable count_rises;
+  u_efuse.cut_expected = 1'b0;
+  check_eq("program pulses cut short by rst_n", u_efuse.cuts - cuts, 1);
+  check_eq("program pulses completed before the cut", u_efuse.pulses - base, pulse);
+  check_eq("func_rst_n rises after the cut", rises, 1);
+  if (u_efuse.cut_length < 1 || u_efuse.cut_length >= 8)
+    fail($sformatf("cut pulse lasted %0d cycles", u_efuse.cut_length));
+  else note($sformatf("cut pulse lasted %0d cycles, bit %0d reads %0d", u_efuse.cut_length, bit_index,
+                      u_efuse.fuse_bit(bit_index)));
+endtask
+
+// The power-on load at the ports. The load isolates no memory, a wrapper hold
+// still does, and functional requests reach the macros while func_rst_n is low.
+// A held memory may show test_active low for up to six cycles after the rst_n
+// release, the reset synchronizer and the mode synchronizer taking up to three
+// cycles each.
+localparam integer HOLD_SYNC_CYCLES = 6;
+
+bit load_watch_on = 1'b0;
+integer load_watch_cluster;
+integer load_watch_active;
+integer load_watch_held;
+integer load_watch_changes[0:63];
+
+always @(posedge clk) begin : load_watch
+  static logic [SPARE_FIELDS*16-1:0] previous[0:63];
+  bit held;
+  #1;
+  for (int g = 0; g < NM; g = g + 1) begin
+    held = load_watch_cluster >= 0 && mem_cluster(g) == load_watch_cluster;
+    if (load_watch_on) begin
+      if (rst_n !== 1'b1 || !held) begin
+        if (test_active[g] !== 1'b0) begin
+          load_watch_active = load_watch_active + 1;
+          if (load_watch_active <= 4) fail($sformatf("test_active of memory %0d high during the power-on load", g));
+        end
+      end else if (cycle - rst_release_cycle > HOLD_SYNC_CYCLES && test_active[g] !== 1'b1) begin
+        load_watch_held = load_watch_held + 1;
+        if (load_watch_held <= 4) fail($sformatf("test_active of held memory %0d low during the power-on load", g));
+      end
+      if (port_fields(g) !== previous[g]) load_watch_changes[g] = load_watch_changes[g] + 1;
+    end
+    previous[g] = port_fields(g);
+  end
+end
+
+// One functional write and read per memory outside the hold, each checked at
+// the macro port in the cycle it is driven
+task automatic load_requests(input integer held, output integer checked);
+  logic [MAX_DW-1:0] data;
+  logic [MAX_AW-1:0] address;
+  integer k;
+  checked = 0;
+  for (int g = 0; g < NM; g = g + 1) begin
+    if (held >= 0 && mem_cluster(g) == held) continue;
+    k = mem_local(g);
+    address = (g * 37 + 5) % memory_words(g);
+    data = {$urandom, $urandom, $urandom, $urandom};
+    @(negedge clk);
+    case (mem_shape(g))
+      SHAPE_S72: begin
+        f72_me[k] = 1'b1;
+        f72_we[k] = 1'b1;
+        f72_addr[k*S72_AW+:S72_AW] = address[S72_AW-1:0];
+        f72_wdata[k*S72_FDW+:S72_FDW] = data[S72_FDW-1:0];
+        #1;
+        check_eq($sformatf("S72 memory %0d macro write during the load", g),
+                 {m72_me[k], m72_we[k], m72_addr[k*S72_AW+:S72_AW]}, {2'b11, address[S72_AW-1:0]});
+      end
+      SHAPE_T128: begin
+        f128_we[k] = 1'b1;
+        f128_waddr[k*T128_AW+:T128_AW] = address[T128_AW-1:0];
+        f128_wdata[k*T128_DW+:T128_DW] = data[T128_DW-1:0];
+        #1;
+        check_eq($sformatf("T128 memory %0d macro write during the load", g),
+                 {m128_we[k], m128_wcken[k], m128_waddr[k*T128_AW+:T128_AW]}, {2'b11, address[T128_AW-1:0]});
+        check_eq($sformatf("T128 memory %0d macro write data during the load", g), m128_din[k*T128_DW+:T128_DW],
+                 data[T128_DW-1:0]);
+      end
+      default: begin
+        f32_me[k] = 1'b1;
+        f32_we[k] = 1'b1;
+        f32_addr[k*S32_AW+:S32_AW] = address[S32_AW-1:0];
+        f32_wdata[k*S32_DW+:S32_DW] = data[S32_DW-1:0];
+        #1;
+        check_eq($sformatf("S32 memory %0d macro write during the load", g),
+                 {m32_me[k], m32_we[k], m32_addr[k*S32_AW+:S32_AW], m32_din[k*S32_DW+:S32_DW]},
+                 {2'b11, address[S32_AW-1:0], data[S32_DW-1:0]});
+      end
+    endcase
+    @(negedge clk);
+    func_idle(g);
+    @(negedge clk);
+    case (mem_shape(g))
+      SHAPE_S72: begin
+        f72_me[k] = 1'b1;
+        f72_addr[k*S72_AW+:S72_AW] = address[S72_AW-1:0];
+        #1;
+        check_eq($sformatf("S72 memory %0d macro read during the load", g),
+                 {m72_me[k], m72_we[k], m72_addr[k*S72_AW+:S72_AW]}, {2'b10, address[S72_AW-1:0]});
+      end
+      SHAPE_T128: begin
+        f128_re[k] = 1'b1;
+        f128_raddr[k*T128_AW+:T128_AW] = address[T128_AW-1:0];
+        #1;
+        check_eq($sformatf("T128 memory %0d macro read during the load", g),
+                 {m128_re[k], m128_rcken[k], m128_raddr[k*T128_AW+:T128_AW]}, {2'b11, address[T128_AW-1:0]});
+      end
+      default: begin
+        f32_me[k] = 1'b1;
+        f32_addr[k*S32_AW+:S32_AW] = address[S32_AW-1:0];
+        #1;
+        check_eq($sformatf("S32 memory %0d macro read during the load", g),
+                 {m32_me[k], m32_we[k], m32_addr[k*S32_AW+:S32_AW]}, {2'b10, address[S32_AW-1:0]});
+      end
+    endcase
+    @(negedge clk);
+    func_idle(g);
+
+    // S32 has no spares, so its word is read back whatever the load does
+    if (mem_shape(g) == SHAPE_S32)
+      check_eq($sformatf("S32 memory %0d read data during the load", g), f32_rdata[k*S32_DW+:S32_DW], data[S32_DW-1:0]);
+    checked = checked + 1;
+  end
+endtask
+
+task automatic reset_watch(input integer held);
+  logic [WIR_W-1:0] captured;
+  integer checked;
+  longint start;
+
+  // Hold the cluster before the reset
+  if (held >= 0) begin
+    wsp_wir(held, WIR_SAFE, captured);
+    clk_wait(8);
+    check_eq($sformatf("test_active of cluster %0d under WS_SAFE before the reset", held), cluster_active(held), 1'b1);
+  end
+
+  // Reset and watch the load
+  load_watch_cluster = held;
+  load_watch_active = 0;
+  load_watch_held = 0;
+  for (int g = 0; g < 64; g = g + 1) load_watch_changes[g] = 0;
+  load_watch_on = 1'b1;
+  @(negedge clk);
+  rst_n = 1'b0;
+  clk_wait(4);
+  @(negedge clk);
+  rst_n = 1'b1;
+  load_requests(held, checked);
+  note($sformatf("%0d memories took a functional write and read during the load", checked));
+  check_eq("func_rst_n after the functional requests", func_rst_n, 1'b0);
+  start = cycle;
+  while (func_rst_n !== 1'b1 && cycle - start < 5000) @(negedge clk);
+  clk_wait(4);
+  load_watch_on = 1'b0;
+  note($sformatf("power-on load watched: %0d cycles of test_active on memories outside a hold, %0d of a held memory without it",
+                 load_watch_active, load_watch_held));
+  for (int g = 0; g < NM; g = g + 1) begin
+    if (mem_shape(g) == SHAPE_S32) continue;
+    note($sformatf("memory %0d repair ports changed in %0d cycles, now 0x%016h", g, load_watch_changes[g],
+                   in_service(port_fields(g))));
+    if (in_service(port_fields(g)) != '0 && load_watch_changes[g] == 0)
+      fail($sformatf("memory %0d shows spares in service but its ports never moved in the load", g));
+  end
+  wait_repair_ready(5000);
+
+  // End the hold
+  if (held >= 0) begin
+    wsp_wir(held, WIR_BYPASS, captured);
+    clk_wait(8);
+    check_eq($sformatf("test_active of cluster %0d after WS_BYPASS", held), cluster_free(held), 1'b1);
+  end
+endtask
+
 // Repair with a new fault injected once the memory's ports show the tentative segment
 task automatic script_run_inject(input logic [63:0] mask, input integer g, input integer phase,
                                  input logic [63:0] target);
@@ -1100,6 +1323,12 @@ task automatic script_step(input string line);
       program_hold(tokens[1].atoi(), memories);
     end
     "program_pending": program_pending(tokens[1].atohex());
+    "reset_watch": begin
+      if (tokens[1] == "-1") note("core reset and power-on load, watched at the ports");
+      else note($sformatf("core reset and power-on load under WS_SAFE on cluster %s, watched at the ports", tokens[1]));
+      reset_watch(tokens[1].atoi());
+    end
+    "program_cut": program_cut(tokens[1].atoi(), tokens[2].atoi(), tokens[3] == "1");
     "reset_timed": begin
       note("core reset and power-on load, timed");
       pulse_core_reset();

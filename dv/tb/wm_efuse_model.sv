@@ -32,6 +32,13 @@ module wm_efuse_model #(
   integer tail;
   integer pulses;
 
+  // A pulse that the block's reset cuts short blows its bit only when
+  // cut_blows is set, so a test can give the macro either behaviour
+  bit cut_expected;
+  bit cut_blows;
+  integer cuts;
+  integer cut_length;
+
   assign busy = read_count > 0 || pgm || pgm_seen || tail > 0;
 
   initial begin
@@ -40,6 +47,10 @@ module wm_efuse_model #(
     pgm_seen = 1'b0;
     tail = 0;
     pulses = 0;
+    cuts = 0;
+    cut_expected = 1'b0;
+    cut_blows = 1'b0;
+    cut_length = 0;
     pulse_length = 0;
     reads = 0;
     pulse_check = 1'b1;
@@ -127,13 +138,20 @@ module wm_efuse_model #(
       pulse_length <= pulse_length + 1;
     end
     if (pgm !== 1'b1 && pgm_seen) begin
-      if (pulse_check && pulse_length != PULSE_CYCLES)
-        protocol_error($sformatf("program pulse of bit %0d lasted %0d cycles", pgm_bit, pulse_length));
       pgm_seen <= 1'b0;
       tail <= BUSY_TAIL;
-      pulses <= pulses + 1;
-      pulse_log.push_back(pgm_bit);
-      blow(pgm_bit);
+      if (cut_expected && pulse_length < PULSE_CYCLES) begin
+        cut_expected <= 1'b0;
+        cut_length <= pulse_length;
+        cuts <= cuts + 1;
+        if (cut_blows) blow(pgm_bit);
+      end else begin
+        if (pulse_check && pulse_length != PULSE_CYCLES)
+          protocol_error($sformatf("program pulse of bit %0d lasted %0d cycles", pgm_bit, pulse_length));
+        pulses <= pulses + 1;
+        pulse_log.push_back(pgm_bit);
+        blow(pgm_bit);
+      end
     end
   end
 
