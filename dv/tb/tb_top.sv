@@ -892,6 +892,7 @@ module tb_top;
 `endif
 `include "tests_cover.svh"
 `include "tests_regmap.svh"
+`include "tests_corner.svh"
 
   // Idle inputs
   initial begin
@@ -957,10 +958,10 @@ module tb_top;
     $finish;
   end
 
-  // Test dispatcher. The scenario, abort and functional, user program and Lean
-  // tests each run in a process of their own. Verilator compiles each process
-  // into one function, and one function holding every test takes many minutes
-  // to compile.
+  // Test dispatcher. The scenario, abort and functional, user program, Lean and
+  // corner-case tests each run in a process of their own. Verilator compiles
+  // each process into one function, and one function holding every test takes
+  // many minutes to compile.
   bit bist_request = 1'b0;
   bit bist_finished = 1'b0;
   bit bist_found;
@@ -973,6 +974,9 @@ module tb_top;
   bit lean_request = 1'b0;
   bit lean_finished = 1'b0;
   bit lean_found;
+  bit corner_request = 1'b0;
+  bit corner_finished = 1'b0;
+  bit corner_found;
 
   initial begin : bist_runner
     wait (bist_request);
@@ -996,6 +1000,12 @@ module tb_top;
     wait (lean_request);
     run_lean_test(test_name, lean_found);
     lean_finished = 1'b1;
+  end
+
+  initial begin : corner_runner
+    wait (corner_request);
+    run_corner_test(test_name, corner_found);
+    corner_finished = 1'b1;
   end
 
   initial begin : dispatcher
@@ -1027,6 +1037,11 @@ module tb_top;
       lean_request = 1'b1;
       wait (lean_finished);
       found = lean_found;
+    end
+    if (!found) begin
+      corner_request = 1'b1;
+      wait (corner_finished);
+      found = corner_found;
     end
     if (!found) fail($sformatf("unknown test '%s'", test_name));
     finish_test();
