@@ -28,8 +28,9 @@ Environment
      - module-based SystemVerilog top ``tb_top`` with bus-functional tasks for
        JTAG, each WSP and APB, single-port and two-port SRAM models with spares,
        repair ports and fault injection in the main array and the spares, and an
-       eFuse model with preloaded contents, bits that fail to blow and a
-       blow-once check. Compiled with ``WM_LEAN`` it holds the Lean top instead,
+       eFuse model with preloaded contents, bits that fail to blow, a program
+       pulse cut short by ``rst_n`` that blows its bit or not, and a blow-once
+       check. Compiled with ``WM_LEAN`` it holds the Lean top instead,
        with the SRAM repair inputs tied off and no APB or eFuse model.
    * - bound checkers
      - ``dv/sva``
@@ -113,12 +114,15 @@ Cover points
        protected writes during a run, W1C against a hardware set, a
        shift-and-update scan refused while an access is pending and REFUSED
        shown by the next capture only, every word of the 4 KB space through
-       APB, the TAP and a WSP against the model's register table
+       APB, the TAP and a WSP against the model's register table, the
+       registers of an absent controller, read data with an error response, a
+       start with an invalid ALGO, several WSP controls at one edge
    * - resets
      - ``trst_n``, WRSTN and ``rst_n`` each alone during an access and during a
        run, an access in the first cycle after each reset, a short ``rst_n``
-       pulse between ``tck`` edges, ``rst_n`` while ``tck`` is stopped, and each
-       of the three in every phase of the power-on load and of a programming
+       pulse between ``tck`` edges, ``rst_n`` while ``tck`` is stopped, each
+       of the three in every phase of the power-on load and of a programming,
+       and ``rst_n`` in a program pulse of START, a data bit and COMMIT
    * - scheduler
      - single batch, several batches, a memory heavier than the budget, random
        weights and budgets, abort
@@ -159,7 +163,8 @@ Cover points
        rerun and after a wrapper hold, writing no record for that memory, a
        programming beside traffic on every memory without pending spares, a
        wrapper hold that ends during a programming's chain access, the
-       power-on load time from a blank array and with records
+       power-on load time from a blank array and with records, the power-on
+       load without isolation and under a wrapper hold
    * - Lean variant
      - IDCODE and BUILD, the Full-only registers answering as unmapped,
        CFG.REPAIR, REPAIR_READY and ``func_rst_n`` after reset, built-in and
@@ -205,6 +210,369 @@ Targets
      - at most 7,081 um2 for the Full default
      - ``make synth``
 
+Requirements and their tests
+============================
+
+Every feature and figure of the requirements is checked by the tests below,
+except the area target and the layout, which ``make synth`` and ``make pnr``
+measure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - requirement
+     - tests
+   * - IEEE 1149.1 TAP with IDCODE, BYPASS and private instructions
+     - ``tap_idcode``, ``tap_bypass``, ``tap_segsel``, ``tap_segsel_default``,
+       ``tap_pause``, ``openocd``, ``lean_tap_idcode``, ``lean_tap_bypass``,
+       ``lean_tap_segsel``, ``lean_tap_segsel_default``, ``lean_openocd``
+   * - IEEE 1500 network, WIR, WBY, WBR segments, segment select, WSP per
+       cluster
+     - ``wrapper_access``, ``wrapper_access_default``, ``lean_wrapper_access``,
+       ``wsp_control_priority``, ``bist_algo0_wsp``, ``reg_wdr_wsp``
+   * - safe, clamp and transfer cells, SECDED INTEST
+     - ``wrapper_hold``, ``lean_wrapper_hold``, ``secded_intest``,
+       ``secded_intest_default``, ``lean_secded_intest``, ``bist_safe_abort``
+   * - March engine, built-in algorithms, user programs over 1500 and APB,
+       pause elements
+     - ``march_unit``, ``bist_algo0`` to ``bist_algo3``, ``bist_retention``,
+       ``bist_program_apb``, ``bist_program_tap``, ``bist_program_wsp``,
+       ``lean_program_tap``, ``run_algo_refused``
+   * - address orders, backgrounds and scramble tables
+     - ``march_unit``, ``cov_sweep_a0``, ``cov_sweep_a1``, ``cov_sweep_a2``,
+       ``cov_sweep_a3``, ``cov_sweep_a33``
+   * - collar test multiplexer, ECC bypass, spine stages, compare, isolation
+     - ``func_traffic``, ``func_traffic_default``, ``func_secded``,
+       ``bist_default_all``, ``bist_func_concurrent``, ``lean_func_traffic``
+   * - diagnosis FIFO, stop-on-fail, start at N, bit-level readout
+     - ``bist_stop_on_fail``, ``bist_overflow``, ``bist_stop_in_flight``,
+       ``bist_readout_s72``, ``bist_readout_t128``, ``lean_stop_on_fail_wsp``,
+       ``lean_readout_s72_tap``, ``lean_readout_t128_wsp``
+   * - fail CAM sized for every repairable map, overflow means unrepairable
+     - ``bira_unit``, ``repair_overflow_mid``, ``repair_overflow_t128``,
+       ``repair_column_fastrow``, ``repair_row_cells``
+   * - BIRA with spares tested first, must-repair lines, every spare order
+     - ``bira_unit``, ``repair_single``, ``repair_dr13``, ``repair_sa_wl``,
+       ``repair_bad_spare_row``, ``repair_second_row``,
+       ``repair_second_column``, ``repair_second_random``, ``repair_random``,
+       ``repair_no_cover_s72``, ``repair_no_cover_t128``
+   * - serial repair chain to every memory's repair ports
+     - ``chain_unit``, ``repair_func_traffic``, ``repair_hold_chain``,
+       ``repair_default``
+   * - fuse programming, zero-skip records, cumulative repair that never
+       reprograms a blown bit
+     - ``fuse_two_insertions_reboot``, ``fuse_pending_only``,
+       ``fuse_func_traffic``, ``fuse_full``, ``fuse_verify_mismatch``,
+       ``fuse_hold_chain``, ``repair_verify_fail``,
+       ``repair_supersede_abort``, ``repair_supersede_verify_fail``
+   * - power-on read and broadcast before the functional reset release
+     - ``fuse_load_time``, ``fuse_load_isolation``, ``fuse_bad_parity``,
+       ``fuse_bad_index``, ``fuse_two_insertions_reboot``
+   * - scheduler, power weights and budget, run control, status, interrupts
+     - ``sched_random``, ``bist_default_batches``, ``bist_default_notrun``,
+       ``bist_abort``, ``bist_abort_queued``, ``reg_run``, ``reg_collide``
+   * - APB4 slave
+     - ``reg_apb``, ``reg_walk_apb``, ``reg_walk_default``,
+       ``error_read_data_apb``, ``absent_controller_apb``
+   * - register access through WDR_REG
+     - ``reg_wdr_tap``, ``reg_wdr_wsp``, ``reg_walk_tap``, ``reg_walk_wsp``,
+       ``wdr_refused``, ``error_read_data_tap``, ``absent_controller_tap``,
+       ``absent_controller_wsp``, ``repair_tap``, ``repair_wsp``
+   * - Lean variant
+     - ``lean_regs_tap``, ``lean_regs_wsp``, ``lean_reset``,
+       ``lean_algo0_tap``, ``lean_algo3_wsp``, ``lean_default_all_tap``,
+       ``lean_reg_walk_tap``, ``lean_absent_controller_tap``,
+       ``lean_absent_controller_wsp``, ``lean_error_read_data_wsp`` and the
+       other Lean tests of the test list
+   * - each reset alone, in mid-traffic, with an access right after it
+     - ``reset_trst``, ``reset_wrstn``, ``reset_core``, ``reset_pulse``,
+       ``reset_fuse``, ``reset_fuse_wrstn``, ``reset_load_rst``,
+       ``reset_load_trst``, ``reset_load_wrstn``, ``reset_prog_rst``,
+       ``reset_prog_rst_second``, ``reset_prog_trst``, ``reset_prog_wrstn``,
+       ``fuse_torn_reset``, ``fuse_cut_pulse``, ``lean_reset``
+   * - corner case: a faulty spare row
+     - ``repair_bad_spare_row``, ``repair_second_row``
+   * - corner case: a fail CAM overflow mid-element
+     - ``repair_overflow_mid``, ``repair_overflow_t128``
+   * - corner case: cumulative repair where new fails conflict with fused
+       spares
+     - ``fuse_two_insertions_reboot``, ``repair_supersede_abort``,
+       ``repair_supersede_verify_fail``, ``repair_all_spares_used``
+   * - corner case: TCK stopping mid-DR-shift while BIST runs
+     - ``tck_stop_run``
+   * - corner case: same-address read and write on a two-port memory
+     - ``func_t128_rw``
+   * - test-time target
+     - ``bist_test_time_a0`` to ``bist_test_time_a3``, ``bist_default_all``
+   * - detection target
+     - ``model_detect``
+   * - BIRA target
+     - ``bira_unit``
+   * - two insertions and a reboot reproduce the merged repair
+     - ``fuse_two_insertions_reboot``
+   * - behavioral SRAM models and the reference model
+     - ``sram_vectors``, ``model_selftest``, ``cases_fresh``,
+       ``repair_cases_fresh``, ``cover_cases_fresh``, ``regs_header``
+
+Test list
+=========
+
+Every line of ``dv/tests/list.txt`` is a test below. Unless it says otherwise a
+test runs on the reduced Full build with its registers reached through APB.
+Scenario and script files are in ``dv/tests/cases``.
+
+.. list-table:: Reference model and unit testbenches
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it runs and checks
+   * - ``model_selftest``
+     - the model's own checks of the microcode, SECDED code, fuse records and
+       repair rules
+   * - ``model_detect``
+     - the detection target per shape, every miss printed
+   * - ``cases_fresh``, ``repair_cases_fresh``, ``cover_cases_fresh``
+     - the committed expected files equal what the model writes now
+   * - ``regs_header``
+     - the C register header against the model's register table
+   * - ``march_unit``
+     - the controller's op streams cycle by cycle against the model
+   * - ``bira_unit``
+     - the fail CAM, spare records and analysis on the model's maps, with
+       both BIRA figures
+   * - ``chain_unit``
+     - the repair chain's accesses, with every segment that is not the target
+       held
+
+.. list-table:: Test access
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it runs and checks
+   * - ``tap_idcode``
+     - IDCODE after ``trst_n``, through the instruction and after
+       Test-Logic-Reset by TMS, ``tdo_en`` in the shift states only
+   * - ``tap_bypass``
+     - BYPASS on its opcode and on every unused one
+   * - ``tap_segsel``, ``tap_segsel_default``
+     - the segment-select register and the WIR chain order with one, all and
+       no clusters selected
+   * - ``tap_pause``
+     - Pause-IR and Pause-DR in mid-scan, resumed from Exit2
+   * - ``wrapper_access``, ``wrapper_access_default``
+     - WIR, WBY, WBR and WDR_REG through every WSP and through the TAP, and
+       the handover of a wrapper between them
+   * - ``wrapper_hold``
+     - WS_PRELOAD, WS_CLAMP, Transfer-Update through a WSP,
+       Update-Transfer-Update through the TAP, WS_SAFE, and the macro enables
+       changing only on ``clk`` edges two to three cycles after the update
+   * - ``wsp_control_priority``
+     - UpdateWR, CaptureWR and ShiftWR at one edge issue the shifted WDR_REG
+       request, CaptureWR and ShiftWR together capture, and ShiftWR and
+       TransferDR together shift the WBR
+   * - ``wdr_refused``
+     - REFUSED after an update-only scan that meets a pending access, shown by
+       the next capture only and cleared by WRSTN and ``trst_n``
+   * - ``secded_intest``, ``secded_intest_default``
+     - the model's SECDED vectors through WS_INTEST on every S72 collar
+   * - ``openocd``
+     - OpenOCD over remote_bitbang reads IDCODE and shifts IR and DR
+
+.. list-table:: Registers
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it runs and checks
+   * - ``reg_apb``
+     - every register's reset value, read-write bits, refused writes and
+       unmapped words, write strobes, ``pprot`` and one wait state
+   * - ``reg_wdr_tap``, ``reg_wdr_wsp``
+     - the same register checks through WDR_REG of every cluster
+   * - ``reg_walk_apb``, ``reg_walk_tap``, ``reg_walk_wsp``,
+       ``reg_walk_default``
+     - every word of the 4 KB space read, written and read again against the
+       model's register table, W1C and a programming with nothing pending
+   * - ``reg_run``
+     - protected writes refused during a run, ``irq`` and W1C, a start during a
+       run refused with RUN_ERR 1
+   * - ``reg_collide``
+     - APB and WDR_REG writing one register in one cycle, W1C against a
+       hardware set, an APB write across ``rst_n``
+   * - ``run_algo_refused``
+     - starts refused with RUN_ERR 4 for invalid CFG.ALGO values on a
+       controller with a selected memory, changing nothing else, a start
+       accepted with the invalid value on an unselected controller, and the
+       first and last program store elements as valid starts
+   * - ``absent_controller_apb``, ``absent_controller_tap``,
+       ``absent_controller_wsp``
+     - the register block of the controller that the reduced build lacks,
+       through each path (`Specification corner cases`_)
+   * - ``error_read_data_apb``, ``error_read_data_tap``
+     - read data that comes with an error response (`Specification corner
+       cases`_)
+
+.. list-table:: Resets
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it runs and checks
+   * - ``reset_trst``, ``reset_wrstn``, ``reset_core``
+     - the reset alone during a register access on each path that it reaches
+       and during a run, with an access right after it, and no repeated, late
+       or lost access
+   * - ``reset_pulse``
+     - a short ``rst_n`` pulse between ``tck`` edges and ``rst_n`` while
+       ``tck`` is stopped, with a WDR_REG write pending
+   * - ``tck_stop_run``
+     - ``tck`` stopped in mid-shift of IDCODE and of a WBR while a run goes on
+   * - ``reset_fuse``, ``reset_fuse_wrstn``
+     - ``trst_n`` and WRSTN during a programming, and ``rst_n``, ``trst_n`` and
+       WRSTN during the power-on load (``fuse_reset_domains.txt``,
+       ``fuse_wrstn.txt``)
+   * - ``reset_load_rst``, ``reset_load_trst``, ``reset_load_wrstn``,
+       ``reset_prog_rst``, ``reset_prog_rst_second``, ``reset_prog_trst``,
+       ``reset_prog_wrstn``
+     - each reset in every phase of the power-on load and of a programming
+       (`Repair and fuse scripts`_)
+
+.. list-table:: Runs, scheduler and diagnosis
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it runs and checks
+   * - ``bist_algo0``, ``bist_algo1``, ``bist_algo2``, ``bist_algo3``
+     - one built-in algorithm on all three shapes with faults
+       (``scn_algoN.txt``), results and diagnosis against the model
+   * - ``bist_algo1_tap``, ``bist_algo0_wsp``
+     - the same scenarios with every register access through the TAP or a WSP
+   * - ``bist_retention``
+     - retention faults passed by March SS and failed by March SS-R
+   * - ``bist_stop_on_fail``, ``bist_overflow``, ``bist_stop_in_flight``
+     - stop-on-fail reruns with DIAG_START advanced, FIFO overflow and the
+       DROPPED count, and a memory whose only fail is in flight at the stop
+       (default build)
+   * - ``bist_readout_s72``, ``bist_readout_t128``
+     - a stop at a read and the readout of every 32-bit window
+   * - ``bist_program_apb``, ``bist_program_tap``, ``bist_program_wsp``
+     - the user program loaded through each path and its op stream at the
+       macro ports of every shape
+   * - ``bist_test_time_a0``, ``bist_test_time_a1``, ``bist_test_time_a2``,
+       ``bist_test_time_a3``
+     - the test time of each built-in algorithm on every shape against its
+       bound, printed
+   * - ``bist_abort``, ``bist_abort_queued``, ``bist_safe_abort``
+     - ABORT of one controller in mid-element, of an idle controller and
+       ABORT_ALL, an abort with memories still queued (default build), WS_SAFE
+       through a WSP in mid-run and the start refused with RUN_ERR 5
+   * - ``bist_default_all``, ``bist_default_batches``, ``bist_default_notrun``
+     - the default build with all 48 memories under one budget, in batches of
+       three, and with memories heavier than the budget
+   * - ``sched_random``
+     - random weights and budgets on the default build, the summed weight under
+       test never above BUDGET
+   * - ``cov_sweep_a0`` to ``cov_sweep_a3``, ``cov_sweep_a33``
+     - every algorithm under every order and background on every shape
+   * - ``func_traffic``, ``func_traffic_default``, ``func_t128_rw``,
+       ``func_secded``
+     - functional writes and reads on every memory, the T128 same-address read
+       and write, and the model's SECDED vectors through the S72 collar
+   * - ``bist_func_concurrent``
+     - a run on one memory while another memory of its cluster carries
+       traffic (default build)
+   * - ``sram_vectors``
+     - the behavioral SRAM models against the model's memory vectors
+
+.. list-table:: Repair and fuses (scripts ``rep_*.txt`` and ``fuse_*.txt``)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it runs and checks
+   * - ``repair_single``, ``repair_row_cells``, ``repair_column_fastrow``,
+       ``repair_sa_wl``, ``repair_bad_spare_row``, ``repair_dr13``
+     - repairs of a single cell on S72 and T128, three cells of one row, a
+       column read in fast-row order, a dead sense amplifier and word line, a
+       bad spare row and the DR-13 map, each followed by a plain run
+   * - ``repair_second_row``, ``repair_second_column``, ``repair_second_random``
+     - spare cells that only the second mapping of the spare pass reads
+   * - ``repair_overflow_mid``, ``repair_overflow_t128``,
+       ``repair_no_cover_s72``, ``repair_no_cover_t128``,
+       ``repair_not_reproduced``, ``repair_not_reproduced_t128``
+     - the CAM overflow, no-cover and not-reproduced outcomes on both shapes
+   * - ``repair_abort_spare``, ``repair_abort_verify``,
+       ``repair_abort_spare_t128``, ``repair_abort_verify_t128``,
+       ``repair_abort_start``
+     - aborts in the spare pass, the verify rerun and the first steps of a
+       repair, then a programming that writes no record for the memory
+   * - ``repair_hold_spare``, ``repair_hold_verify``, ``repair_hold_chain``
+     - WS_SAFE through a WSP and through the TAP during a repair, and a hold
+       that ends during a chain access beside traffic (default build)
+   * - ``repair_verify_fail``, ``repair_verify_fail_t128``,
+       ``repair_supersede_abort``, ``repair_supersede_verify_fail``
+     - failed verify reruns and superseded fused spares restored, then a
+       programming and a power-on load
+   * - ``repair_all_spares_used``, ``repair_random``
+     - a new fail with every spare fused, and random fault maps on both shapes
+   * - ``repair_func_traffic``, ``repair_default``
+     - a repair phase beside traffic on a neighbour, and two failing memories
+       of one batch (default build)
+   * - ``repair_tap``, ``repair_wsp``
+     - ``rep_single.txt`` with every register access through WDR_REG
+   * - ``fuse_two_insertions_reboot``
+     - two insertions with programming, a supersede of a fused spare column and
+       a power-on load that reproduces the merged repair
+   * - ``fuse_torn_reset``, ``fuse_cut_pulse``
+     - ``rst_n`` just after a program pulse and in the middle of one
+       (`Specification corner cases`_)
+   * - ``fuse_full``, ``fuse_verify_mismatch``, ``fuse_bad_parity``,
+       ``fuse_bad_index``
+     - no room after a torn record, a bit that fails to blow, bad-parity, torn
+       and impossible records at power-on
+   * - ``fuse_prog_refused``
+     - a start, FUSE_CTRL and REPAIR_SEL refused during the power-on load, a
+       run and a programming
+   * - ``fuse_func_traffic``, ``fuse_pending_only``, ``fuse_hold_chain``
+     - programming beside functional traffic, touching only the memories with
+       pending spares, and a hold that ends in its chain access (default
+       build)
+   * - ``fuse_load_time``, ``fuse_load_isolation``
+     - the power-on load time from a blank array and with records, and the
+       load at the ports (`Specification corner cases`_)
+
+.. list-table:: Lean variant (reduced Lean build unless named default)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it runs and checks
+   * - ``lean_tap_idcode``, ``lean_tap_bypass``, ``lean_tap_segsel``,
+       ``lean_tap_segsel_default``, ``lean_wrapper_access``,
+       ``lean_wrapper_hold``, ``lean_openocd``
+     - the test access tests of the same names, with the Lean IDCODE
+   * - ``lean_regs_tap``, ``lean_regs_wsp``
+     - ID, BUILD, the Full-only registers answering as unmapped, CFG.REPAIR,
+       REPAIR_READY and ``func_rst_n`` across ``rst_n``
+   * - ``lean_reg_walk_tap``
+     - the register walk against the model's Lean table
+   * - ``lean_reset``
+     - each reset alone during a run and a register write, with an access
+       right after it
+   * - ``lean_algo0_tap``, ``lean_algo3_wsp``, ``lean_default_all_tap``,
+       ``lean_stop_on_fail_wsp``, ``lean_readout_s72_tap``,
+       ``lean_readout_t128_wsp``, ``lean_program_tap``
+     - the scenarios and the user program through WDR_REG
+   * - ``lean_func_traffic``, ``lean_secded_intest``
+     - functional traffic and SECDED INTEST
+   * - ``lean_absent_controller_tap``, ``lean_absent_controller_wsp``,
+       ``lean_error_read_data_wsp``
+     - the absent controller and error read data checks through WDR_REG
+
 Repair and fuse scripts
 =======================
 
@@ -229,20 +597,20 @@ tentative segment, and the model adds it before its own verify rerun. Every
 algorithm begins by writing every word, so the rerun does not depend on when
 the fault arrives.
 
-``rep_second_row`` and ``rep_second_column`` place a stuck spare cell where the
-first mapping's crossings hide it. ``rep_second_random`` holds the one map of the
+``repair_second_row`` and ``repair_second_column`` place a stuck spare cell where
+the first mapping's crossings hide it. ``repair_second_random`` holds the one map of the
 2,000 random S72 analysis maps (``gen_repair.py``, seed 7201, as drawn before the
 analysis served crossing lines) whose repair needs the second mapping.
 Under the first mapping alone each of them ends UNREPAIRABLE after a failed
 verify rerun.
 
 The hold tests end the hold once the target memory's repair ports start to
-move in a chain access, by a WRSTN pulse (``rep_hold_chain``) or by an UpdateWR
+move in a chain access, by a WRSTN pulse (``repair_hold_chain``) or by an UpdateWR
 of a WIR value shifted in beforehand (``fuse_hold_chain``). They fail when the
 target's ports do not move again after the other memories have left
 isolation, because the hold then did not end inside the access.
 
-``rep_random.txt`` holds fault maps drawn from a fixed seed by
+The script of ``repair_random`` holds fault maps drawn from a fixed seed by
 ``repair_cases.py``. Each map has one to four defects (cells, cells of one row
 or one column, a dead word line or sense amplifier, and stuck cells in the
 spare rows, the spare columns and their crossings) and starts from a blank
@@ -252,7 +620,9 @@ analysis and the exhaustive search agree. Maps whose repair phase needs more
 than 100 sub-runs are passed over to keep the test short. A map that the ordered analysis
 repairs but the search cannot is an error of the generator.
 
-The ``reset_load_*`` and ``reset_prog_*`` tests assert ``rst_n``, ``trst_n`` or
+The tests ``reset_load_rst``, ``reset_load_trst``, ``reset_load_wrstn``,
+``reset_prog_rst``, ``reset_prog_rst_second``, ``reset_prog_trst`` and
+``reset_prog_wrstn`` assert ``rst_n``, ``trst_n`` or
 WRSTN in each phase of a power-on load of three records and of a programming
 (phases in ``dv/model/formats.rst``), and log each phase with its coverage bin.
 After ``rst_n`` the eFuse array must hold exactly the pulses blown before the
@@ -267,16 +637,18 @@ bound. Each reset is followed at once by an access in its domain, and while
 repair, programming and plain run check that the next records go beyond a torn
 one and that the fused spares repair the memory.
 
-The ``*_t128`` repair tests give the T128 shape every outcome that the S72 tests
-give: CAM overflow, no cover, not reproduced and an abort in either step.
-``rep_no_cover_s72`` gives S72 the no-cover outcome, which no other test
+The tests ``repair_overflow_t128``, ``repair_no_cover_t128``,
+``repair_not_reproduced_t128``, ``repair_abort_spare_t128`` and
+``repair_abort_verify_t128`` give the T128 shape every outcome that the S72
+tests give: CAM overflow, no cover, not reproduced and an abort in either step.
+``repair_no_cover_s72`` gives S72 the no-cover outcome, which no other test
 reaches on that shape.
-``rep_abort_start`` aborts one S72 repair at delays of 0 to 320 cycles from the
+``repair_abort_start`` aborts one S72 repair at delays of 0 to 320 cycles from the
 first cycle of its repair isolation, which stops it while the segment is read,
 the spares are test-mapped or the first sub-runs run, and then at delays of up
 to 40,000 cycles after its ports have dropped the test-mapped spares, which
 stops the main pass. Every abort ends ABORTED with the segment as read, and a
-last run repairs the memory. ``rep_all_spares_used`` loads a record that puts
+last run repairs the memory. ``repair_all_spares_used`` loads a record that puts
 every T128 spare in service, so the repair of a new fail skips the spare pass.
 
 The ``repair_tap`` and ``repair_wsp`` tests run ``rep_single.txt`` with every
@@ -382,13 +754,61 @@ the single performance of a crossing access in ``wm_reg_xing_sva``
 Stop on fail
 ============
 
-``scn_stop_in_flight`` runs four S32 memories of one batch with STOP_ON_FAIL.
+``bist_stop_in_flight`` runs four S32 memories of one batch with STOP_ON_FAIL.
 The first fills the FIFO, the second fails only on the read that follows the
 filling read, the third has no fault and the fourth fails long after the stop.
 The model counts a fail as issued before the stop when it is within three
 positions of the filling op in the same element, because the fail latency is
 at least four cycles. It refuses to generate a case whose result would depend
 on the stop latency (a fail 4 to 24 positions after the filling op).
+
+Specification corner cases
+==========================
+
+These tests check points that the specification states for the power-on load,
+a reset in a program pulse, the registers of absent units and the read data of
+an error response.
+
+``fuse_load_isolation`` preloads two records and resets the core twice while a
+port monitor runs from the assertion of ``rst_n`` to the rise of
+``func_rst_n``. Without a hold, ``test_active`` must stay low on every memory,
+and each memory takes a functional write and read that must reach its macro
+port in the same cycle, the S32 word reading back. The second time WS_SAFE
+holds the T128 cluster through its WSP. Its memory must show ``test_active``
+from six cycles after the ``rst_n`` release (the reset and mode
+synchronizers) until the hold ends, the other memories stay low, and the held
+memory's record must still be applied. After each load the repair ports and
+REPAIR_DATA must show the model's merge, and a plain run over cells that the
+records repair must pass.
+
+``fuse_cut_pulse`` asserts ``rst_n`` between ``clk`` edges three cycles into a
+program pulse of a T128 record, once each on START, on a data bit and on
+COMMIT, with the eFuse model blowing the cut bit or not. ``efuse_pgm`` and
+``efuse_rd`` must fall before the next ``clk`` edge. The eFuse array, FUSE_STATUS
+and the segments after the power-on load must equal the model's, which applies
+the record only when COMMIT blew and starts the next record at START when START
+did not blow. A repair then finds the lost spare again before the next cut, and
+a last programming and power-on load check the append point.
+
+``absent_controller_apb``, ``absent_controller_tap``, ``absent_controller_wsp``
+and their Lean forms write distinct settings to every built controller, then
+read, write and read again every word of the block of controller 3. Every
+register must read 0 without an error, writes to CFG, PAUSE, DIAG_START and
+STOP_AT must be accepted and ignored, writes to READOUT_CTRL and the read-only
+registers and every access to offsets +0x2C to +0x3C (and REPAIR_STATUS in
+Lean) must answer with the error response. The built controllers must keep
+their settings, and the absent controller's bits of IRQ_ENABLE, STATUS and
+IRQ_STATUS must read 0 after a start with nothing selected. CFG.REPAIR of
+every cluster without spares must read 0.
+
+``error_read_data_apb`` reads ID and then each unmapped word of the model's
+register table, and every unmapped read must answer with PSLVERR and
+``prdata`` 0, while reads of mapped registers, write-only ones included, never
+answer with an error. ``error_read_data_tap`` and ``lean_error_read_data_wsp``
+read a sample of every 61st word the same way through WDR_REG and add a refused
+write, a read while ``rst_n`` is asserted, the first capture after power-up
+and the first capture after a core reset, each of which must show ERROR with
+read data 0.
 
 Coverage
 ========
@@ -473,9 +893,9 @@ ports see, never a value it then checks.
      - reset kind against the phase: decode, segment read, blowing a record,
        its read-back, the commit bit and its read-back, the clearing access
 
-The ``cov_sweep`` tests run every built-in algorithm and the user program under
-every address order and background on every shape of the reduced build, each
-as a scenario that ``dv/model/gen_cover.py`` writes with the model's expected
+The tests ``cov_sweep_a0`` to ``cov_sweep_a3`` and ``cov_sweep_a33`` run every
+built-in algorithm and the user program under every address order and
+background on every shape of the reduced build, each as a scenario that ``dv/model/gen_cover.py`` writes with the model's expected
 batches, diagnosis entries and results (``cover_cases_fresh`` checks that the
 committed files are current). ``tap_pause`` stays in Pause-IR and Pause-DR
 in the middle of an IR and a DR scan and resumes each shift from Exit2, checking
