@@ -773,10 +773,11 @@ task automatic program_cut(input integer pulse, input integer bit_index, input b
   #(CLK_HALF / 2);
   rst_n = 1'b0;
   #1;
-  note($sformatf("rst_n in program pulse %0d (bit %0d), the model macro %s the bit", pulse, bit_index,
-                 blows ? "blows" : "leaves"));
+  if (blows) note($sformatf("rst_n in program pulse %0d (bit %0d), which the eFuse model blows", pulse, bit_index));
+  else note($sformatf("rst_n in program pulse %0d (bit %0d), which the eFuse model leaves intact", pulse, bit_index));
   check_eq("efuse_pgm right after rst_n falls, before a clk edge", efuse_pgm, 1'b0);
   check_eq("efuse_rd right after rst_n falls, before a clk edge", efuse_rd, 1'b0);
+  check_eq("efuse_bit right after rst_n falls, before a clk edge", efuse_bit, 11'd0);
   clk_wait(2);
   @(negedge clk);
   check_core_in_reset("two cycles into the rst_n that cut a pulse");
