@@ -12,21 +12,9 @@ module wm_repair_seg #(
     output [WIDTH-1:0] seg
 );
 
-  // Odd bits stored inverted
-  function [WIDTH-1:0] odd_bits;
-    input integer width;
-    integer bit_index;
-    begin
-      odd_bits = {WIDTH{1'b0}};
-      for (bit_index = 1; bit_index < width; bit_index = bit_index + 2) odd_bits[bit_index] = 1'b1;
-    end
-  endfunction
-
-  localparam [WIDTH-1:0] INVERTED = odd_bits(WIDTH);
-
   wire             seg_gclk;
   wire [WIDTH-1:0] seg_stored;
-  wire [WIDTH-1:0] seg_next = {INVERTED[WIDTH-1] ^ link_in, ~seg_stored[WIDTH-1:1]};
+  wire [WIDTH-1:0] seg_next = {link_in, seg_stored[WIDTH-1:1]};
 
   // Hold the segment by its clock
   wm_clk_gate u_gate (
@@ -38,8 +26,7 @@ module wm_repair_seg #(
 
   // Reset the VALID bits only
   // The other bits clear in the rotation that follows reset, and the macro ignores them while
-  // VALID is low. Alternate bits are stored inverted, so every stage loads the inverted output
-  // of the stage above, which a flop with only a QN output gives without an inverter.
+  // VALID is low.
   genvar b;
   generate
     for (b = 0; b < WIDTH; b = b + 1) begin : g_bit
@@ -48,7 +35,7 @@ module wm_repair_seg #(
       if (VALID_MASK[b]) begin : g_valid
         always @(posedge seg_gclk or negedge rst_n) begin
           if (!rst_n) begin
-            bit_q <= INVERTED[b];
+            bit_q <= 1'b0;
           end else begin
             bit_q <= seg_next[b];
           end
@@ -63,7 +50,7 @@ module wm_repair_seg #(
     end
   endgenerate
 
-  assign seg      = seg_stored ^ INVERTED;
+  assign seg      = seg_stored;
 
   // Bypass a segment left out of the ring
   assign link_out = in_ring ? seg_stored[0] : link_in;
