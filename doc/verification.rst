@@ -678,9 +678,11 @@ The FIFO, CAM, chain and fuse controller proofs run on one clock. The
 clock gate (``wm_clk_gate``) into a flop with that gate's enable on the ungated
 clock, which is how the gate behaves on a clean clock, so ``wm_gated_reg`` and
 the directly gated registers are proved as written. The latch entries of the
-FIFO are replaced by a cycle model (``formal/wm_latch_reg_model.v``) that holds
-for data from a flop loaded on the same edge, as in ``wm_diag``. The crossing
-proof keeps the multiclock mode, because ``tck`` and ``clk`` are unrelated.
+FIFO and of the fail CAM are replaced by a cycle model
+(``formal/wm_latch_reg_model.v``) that holds for data from a flop loaded on the
+same edge, as in ``wm_diag`` and behind the staged write register of
+``wm_fail_cam``. The crossing proof keeps the multiclock mode, because ``tck``
+and ``clk`` are unrelated.
 
 Each k-induction proof carries invariants of the unit's state as assertions of
 its own, so they are proved along with the property.

@@ -1,6 +1,8 @@
-# The slot registers of the CAM are clock-gated. formalff -declockgate turns each flop behind
-# a latch-based clock gate into a flop with that gate's enable on the ungated clock, which is
-# how such a gate behaves on a clean clock, so the proof runs in single-clock mode.
+# The CAM entries are latch words behind a staged write register. They are replaced by
+# formal/wm_latch_reg_model.v, the cycle model of a latch word whose data comes from a flop
+# loaded on the same edge, as in the diagnosis FIFO proof. formalff -declockgate turns each
+# flop behind a latch-based clock gate, the staged write register included, into a flop with
+# that gate's enable on the ungated clock, so the proof runs in single-clock mode.
 
 # The CAM is proved at the T128 shape, the smaller of the two repairable shapes. The S72
 # shape (2 spare rows) is not proved, because the harness's repairability search takes one
@@ -21,7 +23,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang wm_gated_reg.v wm_clk_gate.v wm_fail_cam.v wm_fail_cam_check.sv --top wm_fail_cam_check
+read_slang wm_gated_reg.v wm_clk_gate.v wm_latch_reg_model.v wm_fail_cam.v wm_fail_cam_check.sv --top wm_fail_cam_check
 prep -top wm_fail_cam_check
 flatten
 formalff -declockgate
@@ -33,4 +35,5 @@ opt_clean
 ../rtl/common/wm_clk_gate.v
 ../rtl/bist/wm_gated_reg.v
 ../rtl/repair/wm_fail_cam.v
+wm_latch_reg_model.v
 wm_fail_cam_check.sv

@@ -192,6 +192,22 @@ module wm_fail_cam (
     end
   end
 
+  // Stage the written cell for the latch entries
+  // The entries are latches, open in the high phase after the write edge, so their data comes
+  // from this register, which loads on that edge and holds until the next write.
+  wire [RW+IO_IDX_W-1:0] cam_wr_cell;
+
+  wm_gated_reg #(
+      .WIDTH    (RW + IO_IDX_W),
+      .HAS_RESET(0)
+  ) u_stage (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (|cam_wr_slot),
+      .d    ({s2_row, s2_io}),
+      .q    (cam_wr_cell)
+  );
+
   // Store rows with their first I/O
   // Slot zero is only ever written for the entry of the stage-two row, so its row is
   // reloaded with the same value and one clock gate serves both fields.
@@ -199,37 +215,27 @@ module wm_fail_cam (
 
   generate
     for (ge = 0; ge < NRE; ge = ge + 1) begin : g_ent
-      wm_gated_reg #(
-          .WIDTH    (RW + IO_IDX_W),
-          .HAS_RESET(0)
+      wm_latch_reg #(
+          .WIDTH(RW + IO_IDX_W)
       ) u_row_io0 (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .en   (cam_wr_slot[ge*C]),
-          .d    ({s2_row, s2_io}),
-          .q    ({cam_ent_row[ge*RW+:RW], cam_slot_io[ge*C*IO_IDX_W+:IO_IDX_W]})
+          .clk(clk),
+          .en (cam_wr_slot[ge*C]),
+          .d  (cam_wr_cell),
+          .q  ({cam_ent_row[ge*RW+:RW], cam_slot_io[ge*C*IO_IDX_W+:IO_IDX_W]})
       );
 
-      // Gate the clock of each further slot, which is cheaper than a load multiplexer per bit
+      // Store the further slots
       for (gc = 1; gc < C; gc = gc + 1) begin : g_slot
-        wire                slot_clk;
-        reg  [IO_IDX_W-1:0] slot_io_q;
-
-        wm_clk_gate u_gate (
-            .clk    (clk),
-            .en     (cam_wr_slot[ge*C+gc]),
-            .test_en(1'b0),
-            .gclk   (slot_clk)
+        wm_latch_reg #(
+            .WIDTH(IO_IDX_W)
+        ) u_io (
+            .clk(clk),
+            .en (cam_wr_slot[ge*C+gc]),
+            .d  (cam_wr_cell[IO_IDX_W-1:0]),
+            .q  (cam_slot_io[(ge*C+gc)*IO_IDX_W+:IO_IDX_W])
         );
-
-        always @(posedge slot_clk) begin
-          slot_io_q <= s2_io;
-        end
-
-        assign cam_slot_io[(ge*C+gc)*IO_IDX_W+:IO_IDX_W] = slot_io_q;
       end
     end
-
   endgenerate
 
   // Compare against the entries as they stand after this cycle's write

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/wm_clk_gate.v
+rtl/common/wm_latch_reg.v
 rtl/bist/wm_gated_reg.v
 rtl/repair/wm_fail_cam.v
 rtl/repair/wm_spare_rec.v
