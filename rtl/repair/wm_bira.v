@@ -20,6 +20,8 @@ module wm_bira (
     rec_xcol_valid,
     rec_bad,
     rec_forbid,
+    rec_eq_io,
+    rec_eq_row,
     seg_used,
     seg_row_addr,
     seg_col_addr,
@@ -103,6 +105,8 @@ module wm_bira (
   input [C*R-1:0] rec_xcol_valid;
   input [NS-1:0] rec_bad;
   input [R*C-1:0] rec_forbid;
+  input [C*C-1:0] rec_eq_io;
+  input [R*R-1:0] rec_eq_row;
   input [NS-1:0] seg_used;
   input [R*RW-1:0] seg_row_addr;
   input [C*IO_IDX_W-1:0] seg_col_addr;
@@ -180,7 +184,6 @@ module wm_bira (
   reg bira_done_q;
   reg bira_ok_q;
   reg [NS-1:0] bira_new_q;
-  reg [NS-1:0] bira_super_q;
   reg [NX-1:0] bira_xunc_row_q;
   reg [NX-1:0] bira_xunc_col_q;
   reg [R-1:0] bira_sup_row_q;
@@ -349,37 +352,8 @@ module wm_bira (
     end
   end
 
-  // Compare the crossing lines of the two spares of a kind
-  wire [C*C-1:0] bira_eq_io;
-  wire [R*R-1:0] bira_eq_row;
-  genvar ga, gb;
-
-  generate
-    for (ga = 0; ga < C; ga = ga + 1) begin : g_eq_io
-      for (gb = 0; gb < C; gb = gb + 1) begin : g_slot
-        if (R > 1) begin : g_pair
-          assign bira_eq_io[ga*C+gb] = rec_xrow_io[(C+ga)*IO_IDX_W+:IO_IDX_W] ==
-              rec_xrow_io[gb*IO_IDX_W+:IO_IDX_W];
-        end else begin : g_none
-          assign bira_eq_io[ga*C+gb] = 1'b0;
-        end
-      end
-    end
-
-    for (ga = 0; ga < R; ga = ga + 1) begin : g_eq_row
-      for (gb = 0; gb < R; gb = gb + 1) begin : g_slot
-        if (C > 1) begin : g_pair
-          assign bira_eq_row[ga*R+gb] = rec_xcol_row[(R+ga)*RW+:RW] == rec_xcol_row[gb*RW+:RW];
-        end else begin : g_none
-          assign bira_eq_row[ga*R+gb] = 1'b0;
-        end
-      end
-    end
-  endgenerate
-
   // Try the physical assignments of the order
   wire [NS-1:0] acc_new;
-  wire [NS-1:0] acc_super;
 
   wm_bira_assign #(
       .SHAPE(SHAPE)
@@ -396,11 +370,10 @@ module wm_bira (
       .asg_forbid   (rec_forbid),
       .asg_xunc_row (bira_xunc_row_q),
       .asg_xunc_col (bira_xunc_col_q),
-      .asg_eq_io    (bira_eq_io),
-      .asg_eq_row   (bira_eq_row),
+      .asg_eq_io    (rec_eq_io),
+      .asg_eq_row   (rec_eq_row),
       .asg_found    (acc_found),
       .asg_new      (acc_new),
-      .asg_super    (acc_super),
       .asg_serve_io (acc_serve_io),
       .asg_serve_row(acc_serve_row)
   );
@@ -605,10 +578,7 @@ module wm_bira (
 
   // Keep the accepted spares, which count only once bira_ok_q is set
   always @(posedge clk) begin
-    if (bira_in_accept & acc_found) begin
-      bira_new_q   <= acc_new;
-      bira_super_q <= acc_super;
-    end
+    if (bira_in_accept & acc_found) bira_new_q <= acc_new;
   end
 
   // Step the counters, which every start loads
@@ -640,6 +610,9 @@ module wm_bira (
   assign bira_done  = bira_done_q;
   assign bira_ok    = bira_ok_q;
   assign bira_new   = bira_new_q & {NS{bira_ok_q}};
-  assign bira_super = bira_super_q & {NS{bira_ok_q}};
+
+  // The accepted order's probe flags hold until the next start, so they name the superseded
+  // spares.
+  assign bira_super = {bira_sup_col_q, bira_sup_row_q} & {NS{bira_ok_q}};
 
 endmodule

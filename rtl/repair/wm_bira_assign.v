@@ -17,7 +17,6 @@ module wm_bira_assign (
     asg_eq_row,
     asg_found,
     asg_new,
-    asg_super,
     asg_serve_io,
     asg_serve_row
 );
@@ -50,7 +49,6 @@ module wm_bira_assign (
   input [R*R-1:0] asg_eq_row;
   output asg_found;
   output [NS-1:0] asg_new;
-  output [NS-1:0] asg_super;
   output [NX-1:0] asg_serve_io;
   output [NX-1:0] asg_serve_row;
 
@@ -248,7 +246,6 @@ module wm_bira_assign (
 
   assign asg_found     = asg_cover & exists_row & exists_col & fits & serve_clean & pair_clean;
   assign asg_new       = {all_col[C-1:0], all_row[R-1:0]};
-  assign asg_super     = asg_used & asg_sup;
   assign asg_serve_io  = first_io[NX-1:0];
   assign asg_serve_row = first_row[NX-1:0];
 

@@ -268,6 +268,8 @@ module wm_repair_an (
   wire [         C*R-1:0] rec_xcol_valid;
   wire [          NS-1:0] rec_bad;
   wire [         R*C-1:0] rec_forbid;
+  wire [         C*C-1:0] rec_eq_io;
+  wire [         R*R-1:0] rec_eq_row;
 
   wm_spare_rec #(
       .SHAPE(SHAPE)
@@ -288,7 +290,9 @@ module wm_repair_an (
       .rec_xcol_row  (rec_xcol_row),
       .rec_xcol_valid(rec_xcol_valid),
       .rec_bad       (rec_bad),
-      .rec_forbid    (rec_forbid)
+      .rec_forbid    (rec_forbid),
+      .rec_eq_io     (rec_eq_io),
+      .rec_eq_row    (rec_eq_row)
   );
 
   // Redundancy analysis
@@ -317,6 +321,8 @@ module wm_repair_an (
       .rec_xcol_valid(rec_xcol_valid),
       .rec_bad       (rec_bad),
       .rec_forbid    (rec_forbid),
+      .rec_eq_io     (rec_eq_io),
+      .rec_eq_row    (rec_eq_row),
       .seg_used      (seg_used),
       .seg_row_addr  (seg_row_addr),
       .seg_col_addr  (seg_col_addr),

@@ -17,7 +17,9 @@ module wm_spare_rec (
     rec_xcol_row,
     rec_xcol_valid,
     rec_bad,
-    rec_forbid
+    rec_forbid,
+    rec_eq_io,
+    rec_eq_row
 );
 
   parameter integer SHAPE = 0;
@@ -46,6 +48,8 @@ module wm_spare_rec (
   output [C*R-1:0] rec_xcol_valid;
   output [R+C-1:0] rec_bad;
   output [R*C-1:0] rec_forbid;
+  output [C*C-1:0] rec_eq_io;
+  output [R*R-1:0] rec_eq_row;
 
   // Match the arriving cell against the served lines
   reg [R-1:0] rec_row_eq_q;
@@ -99,6 +103,17 @@ module wm_spare_rec (
   wire [C*R-1:0] rec_xcol_valid_d;
   reg rec_known;
 
+  // Compare the stage-two cell with every stored crossing line
+  reg [R*C-1:0] rec_io_same;
+  reg [C*R-1:0] rec_row_same;
+
+  always @(*) begin : rec_same
+    integer i;
+
+    for (i = 0; i < R * C; i = i + 1) rec_io_same[i] = rec_xrow_io[i*IO_IDX_W+:IO_IDX_W] == s2_io;
+    for (i = 0; i < C * R; i = i + 1) rec_row_same[i] = rec_xcol_row[i*RW+:RW] == s2_row;
+  end
+
   // Push a new crossing line in at slot zero, the slots filling in order
   always @(*) begin : rec_update
     integer rs, s, cs;
@@ -106,8 +121,7 @@ module wm_spare_rec (
     for (rs = 0; rs < R; rs = rs + 1) begin
       rec_known = 1'b0;
       for (s = 0; s < C; s = s + 1) begin
-        rec_known = rec_known | (rec_xrow_valid_q[rs*C+s] &
-            (rec_xrow_io[(rs*C+s)*IO_IDX_W+:IO_IDX_W] == s2_io));
+        rec_known = rec_known | (rec_xrow_valid_q[rs*C+s] & rec_io_same[rs*C+s]);
       end
       rec_xrow_push[rs] = rec_xrow & rec_row_win[rs] & ~rec_known & ~rec_xrow_valid_q[rs*C+C-1];
       rec_set_bad[rs]   = rec_xrow & rec_row_win[rs] & ~rec_known & rec_xrow_valid_q[rs*C+C-1];
@@ -115,8 +129,7 @@ module wm_spare_rec (
     for (cs = 0; cs < C; cs = cs + 1) begin
       rec_known = 1'b0;
       for (s = 0; s < R; s = s + 1) begin
-        rec_known = rec_known | (rec_xcol_valid_q[cs*R+s] &
-            (rec_xcol_row[(cs*R+s)*RW+:RW] == s2_row));
+        rec_known = rec_known | (rec_xcol_valid_q[cs*R+s] & rec_row_same[cs*R+s]);
       end
       rec_xcol_push[cs] = rec_xcol & rec_col_win[cs] & ~rec_known & ~rec_xcol_valid_q[cs*R+R-1];
       rec_set_bad[R+cs] = rec_xcol & rec_col_win[cs] & ~rec_known & rec_xcol_valid_q[cs*R+R-1];
@@ -198,6 +211,79 @@ module wm_spare_rec (
       );
 
       assign rec_xcol_row[gs*R*RW+:R*RW] = xcol_q;
+    end
+  endgenerate
+
+  // Track which crossing lines the two spares of a kind share
+  // Flag a*C+b of rec_eq_io is set when slot a of spare row 1 holds the I/O of slot b of spare
+  // row 0, and rec_eq_row likewise for the spare columns. A push shifts the flags with the
+  // slots and takes those of the new slot from the compare of the stage-two cell, so no stored
+  // line is compared with another. Flags of empty slots are undefined.
+  genvar ga, gb;
+
+  generate
+    if (R > 1) begin : g_eq_io
+      reg [C*C-1:0] eq_io_q;
+
+      for (ga = 0; ga < C; ga = ga + 1) begin : g_second
+        for (gb = 0; gb < C; gb = gb + 1) begin : g_first
+          wire after_first;
+          wire after_second;
+
+          if (gb == 0) begin : g_first_new
+            assign after_first = rec_io_same[C+ga];
+          end else begin : g_first_shift
+            assign after_first = eq_io_q[ga*C+gb-1];
+          end
+
+          if (ga == 0) begin : g_second_new
+            assign after_second = rec_io_same[gb];
+          end else begin : g_second_shift
+            assign after_second = eq_io_q[(ga-1)*C+gb];
+          end
+
+          always @(posedge clk) begin
+            if (rec_xrow_push[0]) eq_io_q[ga*C+gb] <= after_first;
+            else if (rec_xrow_push[1]) eq_io_q[ga*C+gb] <= after_second;
+          end
+        end
+      end
+
+      assign rec_eq_io = eq_io_q;
+    end else begin : g_no_eq_io
+      assign rec_eq_io = {(C * C) {1'b0}};
+    end
+
+    if (C > 1) begin : g_eq_row
+      reg [R*R-1:0] eq_row_q;
+
+      for (ga = 0; ga < R; ga = ga + 1) begin : g_second
+        for (gb = 0; gb < R; gb = gb + 1) begin : g_first
+          wire after_first;
+          wire after_second;
+
+          if (gb == 0) begin : g_first_new
+            assign after_first = rec_row_same[R+ga];
+          end else begin : g_first_shift
+            assign after_first = eq_row_q[ga*R+gb-1];
+          end
+
+          if (ga == 0) begin : g_second_new
+            assign after_second = rec_row_same[gb];
+          end else begin : g_second_shift
+            assign after_second = eq_row_q[(ga-1)*R+gb];
+          end
+
+          always @(posedge clk) begin
+            if (rec_xcol_push[0]) eq_row_q[ga*R+gb] <= after_first;
+            else if (rec_xcol_push[1]) eq_row_q[ga*R+gb] <= after_second;
+          end
+        end
+      end
+
+      assign rec_eq_row = eq_row_q;
+    end else begin : g_no_eq_row
+      assign rec_eq_row = {(R * R) {1'b0}};
     end
   endgenerate
 
