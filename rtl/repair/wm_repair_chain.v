@@ -22,9 +22,10 @@ module wm_repair_chain (
   `include "wm_repair.vh"
 
   localparam integer SEG_W = wm_seg_w(SHAPE);
+  localparam integer MEM_W = (NMEM > 1) ? $clog2(NMEM) : 1;
   localparam integer LAST_MEM_I = NMEM - 1;
-  localparam [CMD_IDX_W-1:0] LAST_MEM = LAST_MEM_I[CMD_IDX_W-1:0];
-  localparam integer BIT_W = 6;
+  localparam [MEM_W-1:0] LAST_MEM = LAST_MEM_I[MEM_W-1:0];
+  localparam integer BIT_W = $clog2(SEG_W);
   localparam integer LAST_BIT_I = SEG_W - 1;
   localparam [BIT_W-1:0] LAST_BIT = LAST_BIT_I[BIT_W-1:0];
 
@@ -63,27 +64,27 @@ module wm_repair_chain (
   output [NMEM*SEG_MAX_W-1:0] ch_seg;
   output [NMEM-1:0] ch_pending;
 
-  reg  [    ROT_W-1:0] rot_state_q;
-  reg  [    BIT_W-1:0] rot_bit_q;
-  reg  [CMD_IDX_W-1:0] rot_mem_q;
-  reg                  rot_write_q;
-  reg                  rot_iso_q;
-  reg                  rot_ack_q;
-  wire [     NMEM-1:0] rot_pending;
-  wire [     NMEM-1:0] rot_in_ring;
-  wire [       NMEM:0] seg_link;
-  wire [    SEG_W-1:0] window_q;
-  wire                 chain_top;
-  wire                 chain_out;
+  reg  [   ROT_W-1:0] rot_state_q;
+  reg  [   BIT_W-1:0] rot_bit_q;
+  reg  [   MEM_W-1:0] rot_mem_q;
+  reg                 rot_write_q;
+  reg                 rot_iso_q;
+  reg                 rot_ack_q;
+  wire [    NMEM-1:0] rot_pending;
+  wire [    NMEM-1:0] rot_in_ring;
+  wire [      NMEM:0] seg_link;
+  wire [   SEG_W-1:0] window_q;
+  wire                chain_top;
+  wire                chain_out;
 
-  wire                 accessing = rot_state_q == ROT_FILL || rot_state_q == ROT_MERGE;
-  wire                 turn_end = rot_bit_q == LAST_BIT;
+  wire                accessing = rot_state_q == ROT_FILL || rot_state_q == ROT_MERGE;
+  wire                turn_end = rot_bit_q == LAST_BIT;
 
   // Start once the target memory is isolated
   // The isolation is registered first, because test_active is a net of hundreds of loads in
   // the collars. A request is never started from the isolation of the request before it.
-  wire                 rot_start = ch_req && rot_state_q == ROT_IDLE && !rot_ack_q && rot_iso_q;
-  wire [ MAX_MEMS-1:0] iso_pad;
+  wire                rot_start = ch_req && rot_state_q == ROT_IDLE && !rot_ack_q && rot_iso_q;
+  wire [MAX_MEMS-1:0] iso_pad;
 
   // Widen the isolation to the index range
   generate
@@ -102,7 +103,7 @@ module wm_repair_chain (
     if (!rst_n) begin
       rot_state_q <= ROT_CLEAR;
       rot_bit_q   <= {BIT_W{1'b0}};
-      rot_mem_q   <= {CMD_IDX_W{1'b0}};
+      rot_mem_q   <= {MEM_W{1'b0}};
       rot_iso_q   <= 1'b0;
       rot_ack_q   <= 1'b0;
     end else begin
@@ -114,7 +115,7 @@ module wm_repair_chain (
         ROT_IDLE: begin
           if (rot_start) begin
             rot_state_q <= ROT_FILL;
-            rot_mem_q   <= ch_mem;
+            rot_mem_q   <= ch_mem[MEM_W-1:0];
           end
         end
         ROT_CLEAR: begin
@@ -148,7 +149,7 @@ module wm_repair_chain (
   genvar m;
   generate
     for (m = 0; m < NMEM; m = m + 1) begin : g_seg
-      localparam [CMD_IDX_W-1:0] INDEX = m;
+      localparam [MEM_W-1:0] INDEX = m;
       wire [SEG_W-1:0] seg_q;
 
       reg              pending_q;
@@ -190,7 +191,7 @@ module wm_repair_chain (
   // Merge the write as the old segment leaves the window
   // A write holds the window still, so its old segment can be read while the merge runs, and a
   // read recirculates the window instead.
-  wire merge_bit = rot_write_q ? ch_wdata[rot_bit_q] : window_q[0];
+  wire merge_bit = rot_write_q ? wdata[rot_bit_q] : window_q[0];
 
   assign chain_top = rot_state_q == ROT_MERGE && merge_bit;
 
