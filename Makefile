@@ -88,6 +88,7 @@ COV_BINARIES := $(COV_DIR)/sim_default/Vtb $(COV_DIR)/sim_reduced/Vtb \
 	$(COV_DIR)/simlean_default/Vtb $(COV_DIR)/simlean_reduced/Vtb \
 	$(COV_DIR)/unit_march/Vtb $(COV_DIR)/unit_bira/Vtb $(COV_DIR)/unit_chain/Vtb
 COV_JOBS ?= 3
+COV_SIM_JOBS ?= 1
 
 $(COV_DIR)/sim_%/Vtb: FORCE
 	@mkdir -p $(@D)
@@ -130,9 +131,10 @@ formal:
 # Line, branch and covergroup coverage over the simulations of the test list.
 # The report runs even when a test fails, and either failure fails the target.
 # Builds and tests share COV_JOBS cores, three by default, because the machines are shared.
+# Each build compiles with COV_SIM_JOBS jobs, one by default.
 coverage:
 	rm -rf $(COV_DIR)/data $(COV_DIR)/coverage.dat
-	$(MAKE) --no-print-directory -j $(COV_JOBS) SIM_JOBS=1 $(COV_BINARIES)
+	$(MAKE) --no-print-directory -j $(COV_JOBS) SIM_JOBS=$(COV_SIM_JOBS) $(COV_BINARIES)
 	$(PYTHON) scripts/coverage.py list --dir $(COV_DIR)
 	status=0; \
 	$(PYTHON) scripts/run_tests.py -j $(COV_JOBS) --list $(COV_DIR)/list.txt \
