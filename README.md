@@ -112,9 +112,12 @@ The test command, which CI runs through `.ci/run`, is:
 make lint test elab mutants formal
 ```
 
-`.ci/run` starts `test`, `lint` and `elab` at once, then runs `mutants`, which
-takes its unmodified results and compiled objects from `test`, and last
-`formal`, whose time-outs are wall-clock limits.
+`.ci/run` starts `test`, `lint` and `elab` at once, then runs `mutants` and
+`formal` side by side. The mutants take their unmodified results and compiled
+objects from `test` and run at niceness 10, so that the proofs, whose
+time-outs are wall-clock limits, keep their share of the machine. A fresh clone
+starts the dearest tests and mutants first, by the CPU seconds recorded in
+`dv/tests/cpu_seconds.txt` and `dv/mutants/cpu_seconds.txt`.
 
 | target | what it does |
 |---|---|
@@ -163,10 +166,10 @@ xp drive strengths, which are otherwise excluded (see the known issues).
 | Full reduced layout (one memory per shape): synthesized and placed cell area, worst setup slack at the slow corner after global route, failing endpoints | 2,827 / 3,184 um2, -55 ps (101 ps total), 19 (`f72_ded`), no hold violation | 0 | `make pnr-full_reduced`, detailed route unfinished |
 | Lean reduced layout, the same figures | 1,630 / 1,832 um2, -32 ps (37 ps total), 2 (`f72_ded`), no hold violation | 0 | `make pnr-lean_reduced`, detailed route unfinished |
 | gate-level simulation of the layout flow's netlists from X in Icarus: Full (68,723 cells) and Lean (51,175 cells) | both pass, 0 errors, no unknown control output after reset | pass | `make gls` |
-| unit proofs: diagnosis FIFO, register crossing, fail CAM, repair chain, fuse controller (blown, commit) | 12 tasks proved, 3 min 55 s with eight jobs at load 44 | all proved within 5 min | `make formal` |
-| tests | 145 in the list; not run as a whole on this release; after the last RTL changes 27 were run, of which 24 passed and 3 timed out under a machine load of about 25 (`repair_random` at 143 s of CPU, and `reg_walk_tap` and `reg_walk_wsp`, listed as known failures) | all pass | `make test` |
-| CI from a clean clone with an empty HOME, eight cores | not measured on this release (see the known issues) | under 30 min | `.ci/run` |
-| mutants, deliberate one-line test bugs applied to copies | 27 killed, 3 proved equivalent, of 30 (15 control, 15 datapath) | all killed, at most two waived | `make mutants` |
+| unit proofs: diagnosis FIFO, register crossing, fail CAM, repair chain, fuse controller (blown, commit) | 12 tasks proved, 12 s beside the mutants in `.ci/run` | all proved within 5 min | `make formal` |
+| tests | 158 of 158 passed, no known failures, 848 s and 5,992 s of CPU | all pass | `make test` in `.ci/run` |
+| CI from a clean clone with an empty HOME, eight cores | 21 min 9 s (test, lint and elab 848 s, then mutants and formal 421 s), about 8,700 s of CPU, with a coverage build and a synthesis running alongside at lower priority | under 30 min | `.ci/run` |
+| mutants, deliberate one-line test bugs applied to copies | 27 killed, 3 proved equivalent, of 30 (15 control, 15 datapath) | all killed, at most two waived | `make mutants` in `.ci/run` |
 
 Test time is counted from the first cycle a macro port of the cluster carries a
 test read or write to the rise of `irq` for the controller's DONE, on the reduced
@@ -223,18 +226,19 @@ The formal proofs of `make formal`, each a harness around the unit's RTL. The
 clock gates become enables of single-clock flops (`formalff -declockgate`), and
 each proof carries invariants that are proved with it.
 
-| proof | property | engine | result, time on a loaded machine |
+| proof | property | engine | result and time in `.ci/run` |
 |---|---|---|---|
-| diagnosis FIFO, 2 collars, 8 address bits, depth 4 | count equal to the pointer difference, entries match a reference queue | k-induction, Bitwuzla | proved, 46 s and 37 s |
-| register crossing | without resets each request performed exactly once with its shifted fields, with one fall of each reset no phantom or repeated access | abc pdr, multiclock | proved, 221 s and 228 s, covers reached |
-| fail CAM, T128 shape | no cell that fits is lost, overflow only for a map no choice of spares repairs | k-induction, Bitwuzla | proved, 164 s and 141 s |
-| repair chain, three T128 memories | a segment that is not the target never changes | k-induction, Bitwuzla | proved in 38 s, cover at step 158 in 215 s |
-| fuse controller, `blown`, one T128 memory | no pulse on a bit that reads as blown, with any contents and a core reset at any time | k-induction, depth 12 | proved, 111 s |
-| fuse controller, `commit`, one T128 memory, one programming run | COMMIT blown only when the array holds the whole verified record | k-induction, depth 4 | proved, 211 s |
+| diagnosis FIFO, 2 collars, 8 address bits, depth 4 | count equal to the pointer difference, entries match a reference queue | k-induction, Bitwuzla | proved in 1 s, cover reached in 0 s |
+| register crossing | without resets each request performed exactly once with its shifted fields, with one fall of each reset no phantom or repeated access | abc pdr, multiclock | proved in 6 s and 11 s, covers reached in 3 s and 0 s |
+| fail CAM, T128 shape | no cell that fits is lost, overflow only for a map no choice of spares repairs | k-induction, Bitwuzla | proved in 6 s, cover reached in 6 s |
+| repair chain, three T128 memories | a segment that is not the target never changes | k-induction, Bitwuzla | proved in 1 s, cover at step 158 in 10 s |
+| fuse controller, `blown`, one T128 memory | no pulse on a bit that reads as blown, with any contents and a core reset at any time | k-induction, depth 12 | proved in 4 s |
+| fuse controller, `commit`, one T128 memory, one programming run | COMMIT blown only when the array holds the whole verified record | k-induction, depth 4 | proved in 9 s |
 
-The whole of `make formal` took 3 min 55 s with eight jobs at a load average of
-about 44. The diagnosis FIFO's latch entries are replaced by a cycle model of a
-latch word loaded from a flop on the same edge. The CAM is not proved at the S72
+The whole of `make formal` took 12 s with eight jobs beside the mutants. The
+latch entries of the diagnosis FIFO and of the fail CAM are replaced by a cycle
+model of a latch word loaded from a flop on the same edge, so the latch timing
+itself is left to static timing. The CAM is not proved at the S72
 shape, the fuse controller not with S72 records or several memories, and the
 chain not with more than three memories (each `.sby` gives its reason).
 
@@ -303,10 +307,10 @@ Each line gives an open point and its reason.
   delay and no SDF. The S72 and T128 collars, SECDED, the repair phase, fuse
   programming and the WSP ports run only in the RTL tests. It is not in CI,
   because synthesizing both netlists takes about 14 minutes of CPU time.
-- The specification does not yet say whether `test_active` rises for the
-  segment writes of the power-on load, whether a bit blows when `rst_n` falls
-  during a programming pulse, what a write to the registers of a controller the
-  build lacks answers, and what `prdata` carries with an error response.
+- `efuse_bit` is reset by `rst_n` in the same instant as `efuse_pgm` is cut,
+  because the bit cursor is control state with a reset value. The
+  specification therefore requires the eFuse macro to take the bit address at
+  the start of a program pulse.
 - The BIRA misses a map in which a new spare forms a forbidden pair with a used
   spare that could move to another physical spare. It repairs 99.65% of the S72
   and 99.55% of the T128 maps with spare defects, the second one miss above the
@@ -331,11 +335,13 @@ Each line gives an open point and its reason.
   cycle late and reported a change after the access had ended. For the same
   reason, the register-access checks that look one `tck` edge ahead are excused
   at the edge after a reset pulse that fell between two edges.
-- CI has not been timed on this release. A rehearsal of `.ci/run` on this machine, with two layouts and a synthesis running alongside, hit the runner's 1,800 s build limit on the default simulation build and was stopped. The last complete figure, 34 min 47 s, predates the stage groups, the shared job slots of the runner, the unoptimized cold code and the faster SECDED elaboration.
-- The time-outs of the test list are wall-clock limits. At a machine load of
-  about 25, `repair_random` (600 s), `reg_walk_tap` and `reg_walk_wsp`
-  (1,200 s each) ran out of time with no error found. The two walks are listed
-  as known failures until they are seen to finish.
+- The time-outs of the test list and the runner's 1,800 s build limit are
+  wall-clock limits. On a machine shared with other work at a load of about
+  30, tests such as `repair_hold_verify`, `reg_walk_tap` and `reg_walk_wsp` and
+  the simulation builds have run out of time with no error found. In `.ci/run`
+  on eight free cores the closest test is `cases_fresh`, 195 s against 300 s.
+- CI needs about 8,700 s of CPU, so on a machine with two cores it would take
+  about 75 minutes.
 - Mutants m011, m023 and m031 survive every test because they are equivalent.
   `make mutants` proves each with `scripts/prove_equivalent.py`, a k-induction
   over a miter of the original and the mutated module from one common state
