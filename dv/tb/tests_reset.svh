@@ -34,11 +34,18 @@ longint load_last_ready;
 
 always @(negedge clk) if (efuse_ready === 1'b1) load_last_ready = cycle;
 
+// A read lasts from its request to the cycle after its data.
+// Test efuse_ready itself as well, because a task that wakes at the same falling edge can
+// run before the watcher above has recorded the data cycle.
+function automatic bit load_read_busy();
+  load_read_busy = u_efuse.read_count > 0 || efuse_ready === 1'b1 || cycle - load_last_ready < 2;
+endfunction
+
 function automatic string load_bin();
   if (func_rst_n === 1'b1) load_bin = "none";
   else if (|u_dut.u_core.fc_ch_req) load_bin = "apply";
   else if (u_efuse.reads == load_reads_base) load_bin = "wait_read";
-  else if (u_efuse.read_count > 0 || cycle - load_last_ready < 2) load_bin = "read";
+  else if (load_read_busy()) load_bin = "read";
   else if (u_efuse.reads - load_reads_base >= FUSE_WORDS) load_bin = "after_reads";
   else load_bin = "between_reads";
 endfunction
@@ -147,12 +154,12 @@ task automatic wait_load_phase(input string phase, input integer g, output bit r
     end
     "between_reads": begin
       while (u_efuse.reads < load_reads_base + 5 && cycle - start < 5000) @(negedge clk);
-      while (!(u_efuse.read_count == 0 && cycle - load_last_ready >= 2) && cycle - start < 5000) @(negedge clk);
+      while (load_read_busy() && cycle - start < 5000) @(negedge clk);
       reached = u_efuse.reads == load_reads_base + 5;
     end
     "after_reads": begin
-      while (!(u_efuse.reads == load_reads_base + FUSE_WORDS && u_efuse.read_count == 0 && cycle - load_last_ready >= 2) &&
-             func_rst_n !== 1'b1 && cycle - start < 5000)
+      while (!(u_efuse.reads == load_reads_base + FUSE_WORDS && !load_read_busy()) && func_rst_n !== 1'b1 &&
+             cycle - start < 5000)
         @(negedge clk);
       reached = func_rst_n === 1'b0 && u_efuse.reads == load_reads_base + FUSE_WORDS;
     end
