@@ -277,7 +277,13 @@ the spares are test-mapped or the first sub-runs run, and then at delays of up
 to 40,000 cycles after its ports have dropped the test-mapped spares and
 stayed still for 32 cycles, which stops the main pass outside a chain
 rotation. Every abort ends ABORTED with the segment as read, and a
-last run repairs the memory. ``rep_all_spares_used`` loads a record that puts
+last run repairs the memory. ``rep_abort_sweep`` repeats those checks with
+aborts written one cycle apart, at delays of 87 to 93 and 179 to 185 cycles
+from the same first cycle. On the reduced build these aborts reach the
+controller in the last cycles of the segment read, in the one-cycle MAP state,
+in the segment write, in the one-cycle SCAN state of the clean segment and in
+the first sub-run. The windows were placed from a simulation, so a change of
+the sequencer's timing can move the states out of them. ``rep_all_spares_used`` loads a record that puts
 every T128 spare in service, so the repair of a new fail skips the spare pass.
 
 The ``repair_tap`` and ``repair_wsp`` tests run ``rep_single.txt`` with every

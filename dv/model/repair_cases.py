@@ -432,6 +432,10 @@ def dead_sense_amplifier(bit, value=0):
 MATS = ControllerConfig(algo=0, order=0, background=1)
 ABORT_DELAYS = (0, 1, 2, 4, 8, 16, 32, 48, 64, 96, 128, 160, 192, 224, 256, 320)
 MAIN_DELAYS = (0, 2000, 40000)
+# Abort delays one cycle apart around the one-cycle MAP and SCAN states of the spare pass.
+# They were placed from a simulation of the reduced build, so a change of the repair
+# sequencer's timing moves the states out of these windows.
+SWEEP_DELAYS = tuple(range(87, 94)) + tuple(range(179, 186))
 S72, T128 = diag.BUILDS["reduced"][0][0], diag.BUILDS["reduced"][1][0]
 
 
@@ -539,6 +543,14 @@ def script_list():
         {1: {0: [cell(S72, 256, 3, 70, 0)]}},
         setup((0,)) + [("run", [0], 1, (0, "start", delay)) for delay in ABORT_DELAYS]
         + [("run", [0], 1, (0, "main", delay)) for delay in MAIN_DELAYS]
+        + [("run", [0], 1)]))
+
+    # Aborts one cycle apart through the short states of the spare pass
+    scripts.append(Script(
+        "rep_abort_sweep", "aborts one cycle apart around the segment's map and the first "
+        "scan of an S72 repair, then a repair that completes", "reduced",
+        {1: {0: [cell(S72, 256, 3, 70, 0)]}},
+        setup((0,)) + [("run", [0], 1, (0, "start", delay)) for delay in SWEEP_DELAYS]
         + [("run", [0], 1)]))
 
     # A fault beside a T128 memory whose spares are all in service from the fuses
