@@ -155,10 +155,10 @@ xp drive strengths, which are otherwise excluded (see the known issues).
 | repair phase, dead word line on T128 (298 runs) | 768,740 cycles | 773,092 | `make test` (`repair_sa_wl`) |
 | power-on load, blank array / two records | 451 / 708 cycles | 576 / 849 | `make test` (`fuse_load_time`) |
 | fuse bits after two insertions and a supersede | 88 bits used, 30 blown | 2,048 | `make test` (`fuse_two_insertions_reboot`) |
-| standard-cell area, flattened Full default netlist of the layout flow | 8,210 um2 | 7,081 um2 | `make synth` |
-| the same with the xp drive strengths allowed, netlist before the last INTEST, SECDED table and REPAIR_SEL changes | 6,975 um2 | 7,081 um2 | synthesis step of `make pnr-full PNR_XP_CELLS=1` |
-| standard-cell area, Lean default, run that keeps the hierarchy | 5,969 um2 | none | `make synth` |
-| worst setup slack, clk 2.22 ns, slow corner, before placement, on the unbuffered 585-load INTEST select net into `f72_ded` | -3,152 ps | 0 | `make synth` |
+| standard-cell area, flattened Full default netlist of the layout flow | 8,082 um2 | 7,081 um2 | `make synth` |
+| the same with the xp drive strengths allowed, on an earlier netlist of 8,238 um2 without them | 6,975 um2 | 7,081 um2 | synthesis step of `make pnr-full PNR_XP_CELLS=1` |
+| standard-cell area, Lean default, run that keeps the hierarchy | 5,892 um2 | none | `make synth` |
+| worst setup slack, clk 2.22 ns, slow corner, before placement, on the unbuffered 585-load INTEST select net into `f72_ded` | -3,096 ps | 0 | `make synth` |
 | worst setup slack, tck 20 ns, before placement | +5,568 ps | 0 | `make synth` |
 | Full default layout, after clock tree synthesis, slow corner: worst setup slack, total, failing endpoints | -449 ps, -707 ns, 3,140 (`f72_*`) | 0 | `make pnr-full`, stopped before route |
 | the same with the xp cells, during the repair after clock tree synthesis | -610 ps, 3,375 endpoints | 0 | `make pnr-full PNR_XP_CELLS=1`, stopped |
@@ -199,28 +199,27 @@ physical spare, which the specified analysis does not do.
 The area target is judged on the flattened netlist that the layout flow
 synthesizes (area-oriented mapping, slow-corner ASAP7 RVT cells, xp drive
 strengths excluded). The table per unit comes from the `make synth` run that
-keeps the hierarchy, whose sum is 8,032 um2. The allowances are for that run.
+keeps the hierarchy, whose sum is 7,804 um2. The allowances are for that run.
 
 | part | area, um2 | allowance, um2 |
 |---|---|---|
 | 48 collars (test mux, compare, isolation, readout mask, pipeline flops) | 2,009 | 2,100 |
-| 16 SECDED encoder and decoder pairs with their INTEST multiplexers | 1,176 | 1,000 |
-| spines and return lines | 168 | 100 |
-| four controllers with FIFO, fetch, repair sequencer and program store | 1,463 | 1,170 |
+| 16 SECDED encoder and decoder pairs with their INTEST multiplexers | 1,147 | 1,000 |
+| spines and return lines | 148 | 100 |
+| four controllers with FIFO, fetch, repair sequencer and program store | 1,409 | 1,170 |
 | TAP, 1500 network, wrappers, WBR cells, INTEST registers | 359 | 320 |
-| register map, APB, scheduler | 754 | 600 |
-| three fail CAMs with spare records, three BIRA engines | 1,129 | 700 |
-| repair chains | 613 | 430 |
-| fuse controller | 211 | 180 |
-| top-level synchronizers and glue | 149 | 100 |
+| register map, APB, scheduler | 732 | 600 |
+| three fail CAMs with spare records, three BIRA engines | 1,089 | 700 |
+| repair chains | 554 | 430 |
+| fuse controller | 207 | 180 |
+| top-level synchronizers and glue | 148 | 100 |
 
-One collar measures 55.9 um2 on S72 (plus 73.5 um2 for its SECDED pair),
-51.5 um2 on T128 and 18.2 um2 on S32. The flattened netlist holds 5,270 BUFx2
-(384 um2), of which 976 sit between repair-chain flops and repair ports and
-64 drive the second port of each enable pair that the specification ties
-together. The run that keeps the hierarchy adds a buffer wherever a one-bit
-register inside a module drives a module port (about 1,170 on the repair
-chains), which the flattened netlist does not have.
+One collar measures 55.9 um2 on S72 (plus 71.7 um2 for its SECDED pair),
+51.5 um2 on T128 and 18.2 um2 on S32. The flattened netlist holds 68,003 cells,
+5,257 of them BUFx2. In the netlist of the previous release, 976 of its BUFx2
+sat between repair-chain flops and repair ports and 64 drove the second port
+of each enable pair that the specification ties together; that split was not
+measured again.
 
 The formal proofs of `make formal`, each a harness around the unit's RTL. The
 clock gates become enables of single-clock flops (`formalff -declockgate`), and
@@ -246,23 +245,18 @@ chain not with more than three memories (each `.sby` gives its reason).
 
 Each line gives an open point and its reason.
 
-- The area target is missed. The flattened Full default measures 8,210 um2
+- The area target is missed. The flattened Full default measures 8,082 um2
   against 7,081 um2 with the xp drive strengths excluded (`make synth`). With
-  them the layout flow's synthesis gives 6,975 um2 (`make pnr-full
-  PNR_XP_CELLS=1`, synthesis step), but they stay excluded, because the layout
-  with them was not carried through route (next point). The three largest
-  overruns of the run that keeps the hierarchy are the fail CAMs and BIRA
-  engines (1,129 against 700 um2), the controllers (1,463 against
-  1,170 um2) and the SECDED pairs (1,176 against 1,000 um2). Trials not
-  in this release measured about 40 um2 off the CAM row (CAM entries in latches
-  behind a staged write, crossing-line flags in the spare records), about
-  60 um2 off the controllers (one I/O select formed from group and bit selects)
-  and 19 um2 off the spines (stage data register shared with the held word) in
-  the run that keeps the hierarchy, and about 70 um2 off the SECDED pairs in
-  isolated runs (parity terms shared between check bits). Their tests had not
-  run when this release was cut. The rest of the CAM row is the BIRA feed
-  multiplexer and the per-order marks, and the SECDED row reaches its allowance
-  only with the xp cells.
+  them the layout flow's synthesis gave 6,975 um2 on an earlier netlist (`make
+  pnr-full PNR_XP_CELLS=1`, synthesis step), but they stay excluded, because
+  the layout with them was not carried through route (next points). The three
+  largest overruns of the run that keeps the hierarchy are the fail CAMs and
+  BIRA engines (1,089 against 700 um2), the controllers (1,409 against
+  1,170 um2) and the SECDED pairs (1,147 against 1,000 um2). The rest of the
+  CAM row is the BIRA feed multiplexer and the per-order marks, the controller
+  row is the program-store read multiplexer, the readout window and the
+  engine's element register, and the SECDED row reaches its allowance only
+  with the xp cells.
 - Setup is missed after placement on the functional outputs of the S72 collars.
   The worst path starts at the cluster's registered INTEST select, runs through
   the collar's input multiplexer, the syndrome trees and the error
@@ -283,9 +277,16 @@ Each line gives an open point and its reason.
   this release was cut. The same netlist with the xp cells missed by 610 ps at
   that stage and was stopped. Lean default: global placement diverged (RePlAce
   error GPL-0305) at a placement density of 0.55. The reduced builds were laid
-  out instead, as the requirements allow for blocks past 40,000 cells: the Full reduced build missed setup by 55 ps on 19 `f72_ded` endpoints and the Lean reduced build by 32 ps on 2 after global route, with no hold violation, and their detailed routes were still in their first iterations when this release was cut. The layouts ran on the netlist before the last INTEST, SECDED table and REPAIR_SEL changes, the first two of which keep the logic and the last of which removes two latches.
+  out instead, as the requirements allow for blocks past 40,000 cells. After
+  global route the Full reduced build missed setup by 55 ps on 19 `f72_ded`
+  endpoints and the Lean reduced build by 32 ps on 2, with no hold violation,
+  and their detailed routes were still in their first iterations when they
+  were stopped. Every layout ran on an earlier netlist, before the SECDED
+  tables, the registered INTEST select, the REPAIR_SEL fix and the area changes
+  of this release. The parity term table shortened the syndrome trees into
+  `f72_ded` by one logic level since then, which has not been laid out.
 - Before placement, the worst `clk` path is the INTEST select net above,
-  unbuffered with 585 loads (-3,152 ps, `make synth`). The fuse controller's
+  unbuffered with 585 loads (-3,096 ps, `make synth`). The fuse controller's
   isolation decode into `test_active` through a 277-load net (about -850 ps)
   and the wrapper mode synchronizers follow. The layout flow buffers these
   nets, and after clock tree synthesis only the `f72_*` paths failed.
@@ -359,7 +360,7 @@ routed layouts of the default builds do not exist (known issues above).
 | test time `k*W` plus at most 8 cycles per element transition, every shape, under the budget | met | `make test` |
 | detection of at least 99% by the strongest algorithm | met | `make detect` |
 | BIRA at least 99.5% of 2,000 random repairable maps per shape against exhaustive search | met on both sets | `make bira` |
-| area of the Full default at most 7,081 um2, per collar reported | missed, 8,210 um2 | `make synth` |
+| area of the Full default at most 7,081 um2, per collar reported | missed, 8,082 um2 | `make synth` |
 | OpenOCD access over remote_bitbang | passes | `make test` (`openocd`) |
 | two test insertions and a reboot reproduce the merged repair | passes | `make test` (`fuse_two_insertions_reboot`) |
 | synthesized netlist passes a top-level test and leaves reset from X with every control output known | passes, Full and Lean | `make gls` |
