@@ -127,12 +127,12 @@ starts the dearest tests and mutants first, by the CPU seconds recorded in
 | `make elab` | Yosys reads both builds of both variants and fails on a latch, loop, undriven or multiply driven net |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each on a copy, and the proofs of the equivalent ones |
 | `make formal` | the SymbiYosys unit proofs of `formal/`, each with a five-minute limit |
-| `make coverage` | line, branch and covergroup coverage of every simulation test on instrumented builds, per unit (not in CI) |
+| `make coverage` | line, branch and covergroup coverage of every simulation test on instrumented builds, per unit; not in CI, about 22 minutes with `COV_JOBS=8 COV_SIM_JOBS=4` on eight free cores |
 | `make detect` | detection of the strongest algorithm per shape by the reference model |
 | `make bira` | the repair-analysis unit testbench on two sets of 2,000 repairable maps per shape and the special maps, with both BIRA figures and every miss |
 | `make synth` | area per unit and per collar, the flattened Full total against the target, the Lean total, and static timing at the slow corner before placement |
 | `make pnr` | the OpenROAD flow on the Full and then the Lean default build through route, and a report of area, utilization, slack at both corners, DRC and antenna counts; `make pnr-full_reduced` and `make pnr-lean_reduced` lay out the reduced builds |
-| `make gls` | the layout flow's netlist of each default build simulated in Icarus from X: reset, control outputs known, TAP, registers and a MATS+ run with and without a fault |
+| `make gls` | the layout flow's netlist of each default build simulated in Icarus from X: reset, control outputs known, TAP, registers and a MATS+ run with and without a fault; it shares the flow synthesis in `build/flow_synth_full` and `build/flow_synth_lean` with `make synth` |
 
 `make synth PNR_XP_CELLS=1` and `make pnr PNR_XP_CELLS=1` allow the platform's
 xp drive strengths, which are otherwise excluded (see the known issues).
@@ -166,7 +166,8 @@ xp drive strengths, which are otherwise excluded (see the known issues).
 | Full default layout: placed cell area, utilization of the 200 um die, clock insertion delay | 8,483 um2, 22%, 375 to 566 ps | none | `make pnr-full` |
 | Full reduced layout (one memory per shape): synthesized and placed cell area, worst setup slack at the slow corner after global route, failing endpoints | 2,827 / 3,184 um2, -55 ps (101 ps total), 19 (`f72_ded`), no hold violation | 0 | `make pnr-full_reduced`, detailed route unfinished |
 | Lean reduced layout, the same figures | 1,630 / 1,832 um2, -32 ps (37 ps total), 2 (`f72_ded`), no hold violation | 0 | `make pnr-lean_reduced`, detailed route unfinished |
-| gate-level simulation of the layout flow's netlists from X in Icarus: Full (68,723 cells) and Lean (51,175 cells) | both pass, 0 errors, no unknown control output after reset | pass | `make gls` |
+| gate-level simulation of the layout flow's netlists from X in Icarus: Full (68,003 cells) and Lean (50,587 cells) | both pass, 0 errors, no unknown control output after reset | pass | `make gls` |
+| line and branch coverage per unit over the whole list, Full and Lean builds merged | every unit at 90% or with each miss waived, lowest `wm_repair_seq` 93.1% / 93.7%; every covergroup bin hit (run x shape x order x background 180/180, repair outcome x shape 12/12, CAM overflow by op 6/6, fuse errors 4/4, reset x programming phase 18/18, reset x load phase 15/15) | 90% | `make coverage` |
 | unit proofs: diagnosis FIFO, register crossing, fail CAM, repair chain, fuse controller (blown, commit) | 12 tasks proved, 12 s beside the mutants in `.ci/run` | all proved within 5 min | `make formal` |
 | tests | 158 of 158 passed, no known failures, 848 s and 5,992 s of CPU | all pass | `make test` in `.ci/run` |
 | CI from a clean clone with an empty HOME, eight cores | 21 min 9 s (test, lint and elab 848 s, then mutants and formal 421 s), about 8,700 s of CPU, with a coverage build and a synthesis running alongside at lower priority | under 30 min | `.ci/run` |
@@ -291,20 +292,32 @@ Each line gives an open point and its reason.
   isolation decode into `test_active` through a 277-load net (about -850 ps)
   and the wrapper mode synchronizers follow. The layout flow buffers these
   nets, and after clock tree synthesis only the `f72_*` paths failed.
-- `make coverage` has run on the reduced Full build and the three unit
-  benches only, not on the default and Lean builds. There every unit meets 90%
-  of lines and branches or has each miss waived with its reason in
-  `dv/coverage/waivers.txt`, except the repair sequencer (82.1% of lines,
-  84.2% of branches); `repair_abort_start` is expected to raise it to about
-  93% and was not run to its end under coverage. The functional bins
-  algorithm x shape x order x background (180 of 180), repair outcome x shape
-  (12 of 12), CAM overflow by op (6 of 6) and fuse errors (4 of 4) are full.
-  The reset-phase bins (power-on load 3 of 12, programming 3 of 18) were
-  counted before the `reset_*` tests existed.
-- The reset-phase monitor's `main` abort trigger of `repair_abort_start` does not
-  require the repair ports to stay quiet for 32 cycles, so it can fire inside a
-  chain rotation. The expected results stay right, but the abort may land
-  elsewhere than planned.
+- `make coverage` over the whole test list on the four simulation builds and
+  the three unit benches (152 simulations, all passing) meets 90% of lines
+  and branches in every unit or waives each miss with its reason in
+  `dv/coverage/waivers.txt`, and every covergroup bin is hit. These lines are
+  neither hit nor waived:
+  - `wm_repair_seq.v` (93.1% of lines, 93.7% of branches): aborts that land
+    in the one-cycle states before a pass (SQ_NEXT, ENABLE), in the check of
+    the main pass and during the analysis. An APB abort arrives about three
+    cycles after its write, so `repair_abort_start` and `repair_abort_sweep`
+    cannot place one there.
+  - `wm_fuse_ctrl.v` (94.4%, 95.3%): a decode that meets the end of the array
+    inside a record, a verify mismatch within one record of the end, the skip
+    of a commit pass, programming of a memory whose pending flag is set
+    without a record, a REPAIR_SEL read of a memory without spares, and the
+    default arm of the state case.
+  - `wm_sched.v` (96.0%, 96.8%): a result of ABORTED formed while a memory is
+    testing outside a batch end, and a PASS taken when a memory is checked
+    before its batch ends.
+  - `wm_prog_store.v` (98.3%, 97.5%): the default arm of the 24-entry
+    ROM case, which no index reaches.
+  - `wm_repair_an.v` (98.3%, 96.7%): the second spare mapping stepping past a
+    row that a used spare row already serves.
+- `repair_abort_sweep` places its aborts one cycle apart in windows found
+  from one simulation of the reduced build. A change of the repair
+  sequencer's timing can move the MAP and SCAN states out of those windows
+  while the test still passes.
 - `make gls` exercises the S32 path of one controller at gate level, with zero
   delay and no SDF. The S72 and T128 collars, SECDED, the repair phase, fuse
   programming and the WSP ports run only in the RTL tests. It is not in CI,
@@ -371,7 +384,7 @@ ask of a release (`make pnr`).
 | synthesized netlist passes a top-level test and leaves reset from X with every control output known | passes, Full and Lean | `make gls` |
 | unit proofs of the CAM, chain, fuse controller, crossing and FIFO | proved | `make formal` |
 | 30 mutants, half in control logic, each killed or proved equivalent | 27 killed, 3 proved equivalent | `make mutants` |
-| 90% of lines and branches per unit, every exclusion with a reason, the test plan's cover points | COVERAGE_STATUS | `make coverage` |
+| 90% of lines and branches per unit, every exclusion with a reason, the test plan's cover points | met: every unit at 90% or each miss waived, every bin hit; the lines neither hit nor waived are listed under the known issues | `make coverage` |
 | CI within half an hour | 21 min 9 s on eight cores | `.ci/run` |
 | `make pnr` on both variants, routed, clean, timing met at both corners | missed: no routed layout; after clock tree synthesis the Full default misses setup by 449 ps, and after global route the reduced builds by 55 and 32 ps | `make pnr`, `make pnr-full_reduced`, `make pnr-lean_reduced` |
 
