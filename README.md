@@ -169,7 +169,7 @@ xp drive strengths, which are otherwise excluded (see the known issues).
 | gate-level simulation of the layout flow's netlists from X in Icarus: Full (68,003 cells) and Lean (50,587 cells) | both pass, 0 errors, no unknown control output after reset | pass | `make gls` |
 | line and branch coverage per unit over the whole list, Full and Lean builds merged | every unit at 90% or with each miss waived, lowest `wm_repair_seq` 93.1% / 93.7%; every covergroup bin hit (run x shape x order x background 180/180, repair outcome x shape 12/12, CAM overflow by op 6/6, fuse errors 4/4, reset x programming phase 18/18, reset x load phase 15/15) | 90% | `make coverage` |
 | unit proofs: diagnosis FIFO, register crossing, fail CAM, repair chain, fuse controller (blown, commit) | 12 tasks proved, 12 s beside the mutants in `.ci/run` | all proved within 5 min | `make formal` |
-| tests | 158 of 158 passed, no known failures, 848 s and 5,992 s of CPU | all pass | `make test` in `.ci/run` |
+| tests | 158 of 158 passed, no known failures, 848 s and 5,992 s of CPU; `repair_abort_sweep`, added after that run, passed alone and in `make coverage`, so the list holds 159 | all pass | `make test` in `.ci/run` |
 | CI from a clean clone with an empty HOME, eight cores | 21 min 9 s (test, lint and elab 848 s, then mutants and formal 421 s), about 8,700 s of CPU, with a coverage build and a synthesis running alongside at lower priority | under 30 min | `.ci/run` |
 | mutants, deliberate one-line test bugs applied to copies | 27 killed, 3 proved equivalent, of 30 (15 control, 15 datapath) | all killed, at most two waived | `make mutants` in `.ci/run` |
 
