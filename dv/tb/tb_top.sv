@@ -57,10 +57,6 @@ module tb_top;
   wire tdo;
   wire tdo_en;
   wire func_rst_n;
-  integer func_rst_rises = 0;
-
-  // Count the releases of the functional reset
-  always @(posedge func_rst_n) func_rst_rises = func_rst_rises + 1;
 
   // External WSPs
   reg [NC-1:0] wsp_wrstn;

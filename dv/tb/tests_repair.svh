@@ -794,11 +794,11 @@ task automatic program_cut(input integer pulse, input integer bit_index, input b
   check_core_in_reset("two cycles into the rst_n that cut a pulse");
   clk_wait(2);
   @(negedge clk);
-  rises = func_rst_rises;
+  rises = func_rises;
   rst_n = 1'b1;
   wait_repair_ready(5000);
   clk_wait(4);
-  rises = func_rst_rises - rises;
+  rises = func_rises - rises;
   u_efuse.cut_expected = 1'b0;
   check_eq("program pulses cut short by rst_n", u_efuse.cuts - cuts, 1);
   check_eq("program pulses completed before the cut", u_efuse.pulses - base, pulse);
