@@ -471,11 +471,14 @@ module wm_march_engine #(
       eng_early_q      <= 1'b0;
       eng_list_stop_q  <= 1'b0;
       eng_check_q      <= 1'b0;
+      eng_fetch_ptr_q  <= {FETCH_ADDR_W{1'b0}};
     end else begin
       eng_state_q <= eng_state_d;
       eng_cnt_q   <= eng_cnt_d;
 
       // fetch
+      if (eng_start) eng_fetch_ptr_q <= eng_fetch_base;
+      else if (eng_fetch_take) eng_fetch_ptr_q <= eng_fetch_ptr_q + 1'b1;
       if (eng_start) begin
         eng_fetch_end_q  <= 1'b0;
         eng_next_valid_q <= 1'b0;
@@ -513,15 +516,13 @@ module wm_march_engine #(
     end
   end
 
-  // Register the fetch pointer, element words and issue data
-  // These load before their first use after a start, so they carry no reset.
+  // Register the element words and issue data
+  // These load before their first use after a start, so they carry no reset. The
+  // fetch pointer has one: an xp-cell mapping builds its start load as
+  // (q | a) & !(q & b), which a gate-level run that starts from X cannot resolve.
   always @(posedge clk) begin
-    if (eng_start) begin
-      eng_fetch_ptr_q <= eng_fetch_base;
-    end else if (eng_fetch_take) begin
-      eng_fetch_ptr_q       <= eng_fetch_ptr_q + 1'b1;
+    if (eng_fetch_take && !eng_start)
       eng_fetch_store_end_q <= eng_from_store && eng_fetch_ptr_q == STORE_LAST_ADDR;
-    end
     if (fetch_valid && !eng_start) eng_next_final_q <= eng_fetch_final;
     if (eng_load) eng_cur_final_q <= eng_next_final_q;
     if (eng_load) eng_op_idx_q <= {OP_IDX_W{1'b0}};
