@@ -895,6 +895,8 @@ module tb_top;
 `include "tests_corner.svh"
 `include "tests_isolation.svh"
 `include "tests_drain.svh"
+`include "tests_rom.svh"
+`include "tests_rom_iso.svh"
 
   // Idle inputs
   initial begin
@@ -989,6 +991,12 @@ module tb_top;
   bit drain_request = 1'b0;
   bit drain_finished = 1'b0;
   bit drain_found;
+  bit rom_request = 1'b0;
+  bit rom_finished = 1'b0;
+  bit rom_found;
+  bit rom_iso_request = 1'b0;
+  bit rom_iso_finished = 1'b0;
+  bit rom_iso_found;
 
   initial begin : bist_runner
     wait (bist_request);
@@ -1030,6 +1038,18 @@ module tb_top;
     wait (drain_request);
     run_drain_test(test_name, drain_found);
     drain_finished = 1'b1;
+  end
+
+  initial begin : rom_runner
+    wait (rom_request);
+    run_rom_test(test_name, rom_found);
+    rom_finished = 1'b1;
+  end
+
+  initial begin : rom_iso_runner
+    wait (rom_iso_request);
+    run_rom_iso_test(test_name, rom_iso_found);
+    rom_iso_finished = 1'b1;
   end
 
   initial begin : dispatcher
@@ -1076,6 +1096,16 @@ module tb_top;
       drain_request = 1'b1;
       wait (drain_finished);
       found = drain_found;
+    end
+    if (!found) begin
+      rom_request = 1'b1;
+      wait (rom_finished);
+      found = rom_found;
+    end
+    if (!found) begin
+      rom_iso_request = 1'b1;
+      wait (rom_iso_finished);
+      found = rom_iso_found;
     end
     if (!found) fail($sformatf("unknown test '%s'", test_name));
     finish_test();
