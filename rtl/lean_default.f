@@ -34,3 +34,4 @@ rtl/collar/wm_collar_test.v
 rtl/collar/wm_collar_s72.v
 rtl/collar/wm_collar_t128.v
 rtl/collar/wm_collar_s32.v
+rtl/collar/wm_collar_r32.v

@@ -83,6 +83,7 @@ module wm_cluster (
   parameter integer NMEM = 1;
   parameter [31:0] STAGES = 32'h0;
   parameter integer FULL = 1;
+  parameter [NMEM*32-1:0] SIGNATURES = {NMEM{32'h0}};
 
   // Have Verilator inline this module into the core. Kept apart, two clusters with the
   // same parameters make its lint report the include-file functions of the units below as
@@ -730,6 +731,52 @@ module wm_cluster (
             .m_dout     (m32_dout[m*S32_DW+:S32_DW])
         );
       end
+    end
+
+    // ROM collars, checked against their expected signatures
+    if (SHAPE == SHAPE_R32) begin : g_r32
+      wire [       NMEM-1:0] iso_unused = seg_iso;
+      wire [         DW-1:0] iosel_n_unused = iosel_n[DW-1:0];
+      wire [       NMEM-1:0] fr32_me;
+      wire [NMEM*R32_AW-1:0] fr32_addr;
+      wire [NMEM*R32_DW-1:0] fr32_rdata;
+      wire [       NMEM-1:0] mr32_me;
+      wire [       NMEM-1:0] mr32_cken;
+      wire [NMEM*R32_AW-1:0] mr32_addr;
+      wire [NMEM*R32_DW-1:0] mr32_dout;
+
+      // Unpack the port bundles
+      assign {fr32_addr, fr32_me} = func_in;
+      assign func_out             = fr32_rdata;
+      assign macro_out            = {mr32_addr, mr32_cken, mr32_me};
+      assign mr32_dout            = macro_in;
+
+      for (m = 0; m < NMEM; m = m + 1) begin : g_mem
+        wm_collar_r32 #(
+            .SIGNATURE(SIGNATURES[m*R32_DW+:R32_DW])
+        ) u_collar (
+            .clk        (clk),
+            .rst_n      (rst_n),
+            .sp_word    (tap_word[m*WORD_W+:WORD_W]),
+            .sp_held    (held_word[m*(AW+2)+:AW+2]),
+            .col_index  (m[CMD_IDX_W-1:0]),
+            .iosel      (iosel[DW-1:0]),
+            .hold_safe  (hold_modes_q[HOLD_SAFE]),
+            .hold_clamp (hold_modes_q[HOLD_CLAMP]),
+            .hold_intest(hold_modes_q[HOLD_INTEST]),
+            .clamp_en   (clamp_upd[m*PPM+:PPM]),
+            .col_fail   (col_fail[m]),
+            .test_active(test_active[m]),
+            .f_me       (fr32_me[m]),
+            .f_addr     (fr32_addr[m*R32_AW+:R32_AW]),
+            .f_rdata    (fr32_rdata[m*R32_DW+:R32_DW]),
+            .m_ctrl     ({mr32_cken[m], mr32_me[m]}),
+            .m_addr     (mr32_addr[m*R32_AW+:R32_AW]),
+            .m_dout     (mr32_dout[m*R32_DW+:R32_DW])
+        );
+      end
+    end else begin : g_no_r32
+      wire [NMEM*32-1:0] signature_unused = SIGNATURES;
     end
 
     // Repair chain

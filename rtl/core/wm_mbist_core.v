@@ -80,13 +80,21 @@ module wm_mbist_core (
     m32_we,
     m32_addr,
     m32_din,
-    m32_dout
+    m32_dout,
+    fr32_me,
+    fr32_addr,
+    fr32_rdata,
+    mr32_me,
+    mr32_cken,
+    mr32_addr,
+    mr32_dout
 );
 
   parameter integer NUM_CLUSTERS = 4;
   parameter [7:0] CL_SHAPE = 8'h90;
   parameter [19:0] CL_MEMS = 20'h84108;
   parameter [127:0] CL_STAGES = {32'hFFAA5500, 32'hFFAA5500, 32'h0000FA50, 32'h0000FA50};
+  parameter [2047:0] ROM_SIGNATURE = 2048'h0;
   parameter [31:0] IDCODE = 32'h1574D001;
   parameter integer FULL = 1;
 
@@ -101,6 +109,8 @@ module wm_mbist_core (
   localparam integer N72 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_S72);
   localparam integer N128 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_T128);
   localparam integer N32 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_S32);
+  localparam integer NR32 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_R32);
+  localparam integer NR32_PORTS = (NR32 > 0) ? NR32 : 1;
 
   // Cycles from the core reset's release until the collars' hold copies carry the wrapper
   // modes, two synchronizer flops and the registered copy
@@ -195,6 +205,15 @@ module wm_mbist_core (
   output [N32*S32_AW-1:0] m32_addr;
   output [N32*S32_DW-1:0] m32_din;
   input [N32*S32_DW-1:0] m32_dout;
+
+  // R32 group, one unused field in a build without a ROM
+  input [NR32_PORTS-1:0] fr32_me;
+  input [NR32_PORTS*R32_AW-1:0] fr32_addr;
+  output [NR32_PORTS*R32_DW-1:0] fr32_rdata;
+  output [NR32_PORTS-1:0] mr32_me;
+  output [NR32_PORTS-1:0] mr32_cken;
+  output [NR32_PORTS*R32_AW-1:0] mr32_addr;
+  input [NR32_PORTS*R32_DW-1:0] mr32_dout;
 
   // Synchronize core reset
   wire srst_n;
@@ -419,10 +438,11 @@ module wm_mbist_core (
         wire [   NMEM*REPAIR_W-1:0] repair_out;
 
         wm_cluster #(
-            .SHAPE (SHAPE),
-            .NMEM  (NMEM),
-            .STAGES(CL_STAGES[c*CL_STAGES_W+:CL_STAGES_W]),
-            .FULL  (FULL)
+            .SHAPE     (SHAPE),
+            .NMEM      (NMEM),
+            .STAGES    (CL_STAGES[c*CL_STAGES_W+:CL_STAGES_W]),
+            .FULL      (FULL),
+            .SIGNATURES(ROM_SIGNATURE[FIRST*R32_DW+:NMEM*R32_DW])
         ) u_cluster (
             .clk                 (clk),
             .rst_n               (srst_n),
@@ -580,6 +600,18 @@ module wm_mbist_core (
           assign macro_in = m32_dout[SFIRST*S32_DW+:NMEM*S32_DW];
           wire [NMEM*REPAIR_W-1:0] repair_unused = repair_out;
         end
+
+        if (SHAPE == SHAPE_R32) begin : g_portsr32
+          assign func_in = {fr32_addr[SFIRST*R32_AW+:NMEM*R32_AW], fr32_me[SFIRST+:NMEM]};
+          assign fr32_rdata[SFIRST*R32_DW+:NMEM*R32_DW] = func_out;
+          assign {
+            mr32_addr[SFIRST*R32_AW+:NMEM*R32_AW],
+            mr32_cken[SFIRST+:NMEM],
+            mr32_me[SFIRST+:NMEM]
+          } = macro_out;
+          assign macro_in = mr32_dout[SFIRST*R32_DW+:NMEM*R32_DW];
+          wire [NMEM*REPAIR_W-1:0] repair_unused = repair_out;
+        end
       end else begin : g_absent
         assign fetch_req[c]                             = 1'b0;
         assign fetch_addr[c*FETCH_ADDR_W+:FETCH_ADDR_W] = {FETCH_ADDR_W{1'b0}};
@@ -589,6 +621,19 @@ module wm_mbist_core (
         assign rq_wdata[(1+c)*REG_DATA_W+:REG_DATA_W]   = {REG_DATA_W{1'b0}};
         wire absent_unused = rq_grant[1+c] | fetch_gnt[c] | fetch_valid[c];
       end
+    end
+  endgenerate
+
+  // Tie off the R32 group of a build without a ROM
+  // The group keeps one field so that every build has the same ports.
+  generate
+    if (NR32 == 0) begin : g_no_r32
+      wire r32_unused = |{fr32_me, fr32_addr, mr32_dout};
+
+      assign fr32_rdata = {R32_DW{1'b0}};
+      assign mr32_me    = 1'b0;
+      assign mr32_cken  = 1'b0;
+      assign mr32_addr  = {R32_AW{1'b0}};
     end
   endgenerate
 

@@ -82,13 +82,21 @@ module wm_mbist_full (
     m32_we,
     m32_addr,
     m32_din,
-    m32_dout
+    m32_dout,
+    fr32_me,
+    fr32_addr,
+    fr32_rdata,
+    mr32_me,
+    mr32_cken,
+    mr32_addr,
+    mr32_dout
 );
 
   parameter integer NUM_CLUSTERS = 4;
   parameter [7:0] CL_SHAPE = 8'h90;
   parameter [19:0] CL_MEMS = 20'h84108;
   parameter [127:0] CL_STAGES = {32'hFFAA5500, 32'hFFAA5500, 32'h0000FA50, 32'h0000FA50};
+  parameter [2047:0] ROM_SIGNATURE = 2048'h0;
   parameter [31:0] IDCODE = 32'h1574D001;
 
   `include "wm_shapes.vh"
@@ -101,6 +109,8 @@ module wm_mbist_full (
   localparam integer N72 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_S72);
   localparam integer N128 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_T128);
   localparam integer N32 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_S32);
+  localparam integer NR32 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_R32);
+  localparam integer NR32_PORTS = (NR32 > 0) ? NR32 : 1;
 
   // Clocks, resets and access
   input clk;
@@ -194,6 +204,15 @@ module wm_mbist_full (
   output [N32*S32_DW-1:0] m32_din;
   input [N32*S32_DW-1:0] m32_dout;
 
+  // R32 group, one unused field in a build without a ROM
+  input [NR32_PORTS-1:0] fr32_me;
+  input [NR32_PORTS*R32_AW-1:0] fr32_addr;
+  output [NR32_PORTS*R32_DW-1:0] fr32_rdata;
+  output [NR32_PORTS-1:0] mr32_me;
+  output [NR32_PORTS-1:0] mr32_cken;
+  output [NR32_PORTS*R32_AW-1:0] mr32_addr;
+  input [NR32_PORTS*R32_DW-1:0] mr32_dout;
+
 
   wire        core_rst_n;
   wire        apb_rq_valid;
@@ -229,11 +248,12 @@ module wm_mbist_full (
 
   // Core
   wm_mbist_core #(
-      .NUM_CLUSTERS(NUM_CLUSTERS),
-      .CL_SHAPE    (CL_SHAPE),
-      .CL_MEMS     (CL_MEMS),
-      .CL_STAGES   (CL_STAGES),
-      .IDCODE      (IDCODE)
+      .NUM_CLUSTERS (NUM_CLUSTERS),
+      .CL_SHAPE     (CL_SHAPE),
+      .CL_MEMS      (CL_MEMS),
+      .CL_STAGES    (CL_STAGES),
+      .ROM_SIGNATURE(ROM_SIGNATURE),
+      .IDCODE       (IDCODE)
   ) u_core (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -314,7 +334,14 @@ module wm_mbist_full (
       .m32_we        (m32_we),
       .m32_addr      (m32_addr),
       .m32_din       (m32_din),
-      .m32_dout      (m32_dout)
+      .m32_dout      (m32_dout),
+      .fr32_me       (fr32_me),
+      .fr32_addr     (fr32_addr),
+      .fr32_rdata    (fr32_rdata),
+      .mr32_me       (mr32_me),
+      .mr32_cken     (mr32_cken),
+      .mr32_addr     (mr32_addr),
+      .mr32_dout     (mr32_dout)
   );
 
 endmodule

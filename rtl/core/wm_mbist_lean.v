@@ -57,7 +57,14 @@ module wm_mbist_lean (
     m32_we,
     m32_addr,
     m32_din,
-    m32_dout
+    m32_dout,
+    fr32_me,
+    fr32_addr,
+    fr32_rdata,
+    mr32_me,
+    mr32_cken,
+    mr32_addr,
+    mr32_dout
 );
 
   `include "wm_shapes.vh"
@@ -70,6 +77,7 @@ module wm_mbist_lean (
   parameter [7:0] CL_SHAPE = 8'h90;
   parameter [19:0] CL_MEMS = 20'h84108;
   parameter [127:0] CL_STAGES = {32'hFFAA5500, 32'hFFAA5500, 32'h0000FA50, 32'h0000FA50};
+  parameter [2047:0] ROM_SIGNATURE = 2048'h0;
   parameter [31:0] IDCODE = TAP_IDCODE_LEAN;
 
   localparam integer NC = NUM_CLUSTERS;
@@ -77,6 +85,8 @@ module wm_mbist_lean (
   localparam integer N72 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_S72);
   localparam integer N128 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_T128);
   localparam integer N32 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_S32);
+  localparam integer NR32 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_R32);
+  localparam integer NR32_PORTS = (NR32 > 0) ? NR32 : 1;
 
   // Clocks, resets and access
   input clk;
@@ -143,6 +153,15 @@ module wm_mbist_lean (
   output [N32*S32_DW-1:0] m32_din;
   input [N32*S32_DW-1:0] m32_dout;
 
+  // R32 group, one unused field in a build without a ROM
+  input [NR32_PORTS-1:0] fr32_me;
+  input [NR32_PORTS*R32_AW-1:0] fr32_addr;
+  output [NR32_PORTS*R32_DW-1:0] fr32_rdata;
+  output [NR32_PORTS-1:0] mr32_me;
+  output [NR32_PORTS-1:0] mr32_cken;
+  output [NR32_PORTS*R32_AW-1:0] mr32_addr;
+  input [NR32_PORTS*R32_DW-1:0] mr32_dout;
+
   // Core outputs with no Lean port
   wire                                       core_rst_n_unused;
   wire                                       apb_rq_grant_unused;
@@ -163,12 +182,13 @@ module wm_mbist_lean (
 
   // Core without APB and repair
   wm_mbist_core #(
-      .NUM_CLUSTERS(NUM_CLUSTERS),
-      .CL_SHAPE    (CL_SHAPE),
-      .CL_MEMS     (CL_MEMS),
-      .CL_STAGES   (CL_STAGES),
-      .IDCODE      (IDCODE),
-      .FULL        (0)
+      .NUM_CLUSTERS (NUM_CLUSTERS),
+      .CL_SHAPE     (CL_SHAPE),
+      .CL_MEMS      (CL_MEMS),
+      .CL_STAGES    (CL_STAGES),
+      .ROM_SIGNATURE(ROM_SIGNATURE),
+      .IDCODE       (IDCODE),
+      .FULL         (0)
   ) u_core (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -249,7 +269,14 @@ module wm_mbist_lean (
       .m32_we        (m32_we),
       .m32_addr      (m32_addr),
       .m32_din       (m32_din),
-      .m32_dout      (m32_dout)
+      .m32_dout      (m32_dout),
+      .fr32_me       (fr32_me),
+      .fr32_addr     (fr32_addr),
+      .fr32_rdata    (fr32_rdata),
+      .mr32_me       (mr32_me),
+      .mr32_cken     (mr32_cken),
+      .mr32_addr     (mr32_addr),
+      .mr32_dout     (mr32_dout)
   );
 
 endmodule

@@ -108,6 +108,7 @@ function integer wm_cl_func_in_w;
     case (shape)
       SHAPE_S72:  wm_cl_func_in_w = 2 + S72_AW + S72_FDW;
       SHAPE_T128: wm_cl_func_in_w = 2 + 2 * T128_AW + T128_DW;
+      SHAPE_R32:  wm_cl_func_in_w = 1 + R32_AW;
       default:    wm_cl_func_in_w = 2 + S32_AW + S32_DW;
     endcase
   end
@@ -119,6 +120,7 @@ function integer wm_cl_func_out_w;
     case (shape)
       SHAPE_S72:  wm_cl_func_out_w = S72_FDW + 2;
       SHAPE_T128: wm_cl_func_out_w = T128_DW;
+      SHAPE_R32:  wm_cl_func_out_w = R32_DW;
       default:    wm_cl_func_out_w = S32_DW;
     endcase
   end
@@ -130,6 +132,7 @@ function integer wm_cl_macro_out_w;
     case (shape)
       SHAPE_S72:  wm_cl_macro_out_w = 3 + S72_AW + S72_DW;
       SHAPE_T128: wm_cl_macro_out_w = 4 + 2 * T128_AW + T128_DW;
+      SHAPE_R32:  wm_cl_macro_out_w = 2 + R32_AW;
       default:    wm_cl_macro_out_w = 3 + S32_AW + S32_DW;
     endcase
   end
