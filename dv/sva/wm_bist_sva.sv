@@ -169,6 +169,29 @@ module wm_prog_store_sva (
 
 endmodule
 
+module wm_ctrl_sva #(
+    parameter integer SHAPE = 0
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        batch_done,
+    input logic        batch_early,
+    input logic        list_stop,
+    input logic [15:0] batch_fail
+);
+
+  `include "wm_shapes.vh"
+
+  // A ROM fails only by its signature check, which an early end drops. A fill stop is
+  // left out, because it can end the batch after the check was logged.
+  if (SHAPE == SHAPE_R32) begin : g_rom
+    a_rom_early_end_passes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        batch_done && batch_early && !list_stop |-> batch_fail == 16'h0);
+  end
+
+endmodule
+
 bind wm_diag wm_diag_sva u_diag_sva (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -219,4 +242,15 @@ bind wm_prog_store wm_prog_store_sva u_store_sva (
     .fetch_req (fetch_req),
     .ps_gnt    (ps_gnt),
     .ps_valid_q(ps_valid_q)
+);
+
+bind wm_ctrl wm_ctrl_sva #(
+    .SHAPE(SHAPE)
+) u_ctrl_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .batch_done (batch_done),
+    .batch_early(batch_early),
+    .list_stop  (list_stop),
+    .batch_fail (batch_fail)
 );

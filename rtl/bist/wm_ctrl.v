@@ -317,6 +317,20 @@ module wm_ctrl (
       .lag_fail_map(lag_fail_map)
   );
 
+  // Drop a ROM's signature check once its batch has ended early
+  // A hold that reaches the collar between the check's issue and its arrival keeps the last
+  // reads out of the MISR, so the check would fail a good ROM. The engine marks that stop
+  // early before the check's slot returns.
+  wire [NMEM-1:0] ctrl_lag_fail;
+
+  generate
+    if (IS_ROM != 0) begin : g_rom_fail
+      assign ctrl_lag_fail = lag_fail_map & {NMEM{~eng_early}};
+    end else begin : g_ram_fail
+      assign ctrl_lag_fail = lag_fail_map;
+    end
+  endgenerate
+
   // Diagnosis
   wm_diag #(
       .NMEM(NMEM),
@@ -332,7 +346,7 @@ module wm_ctrl (
       .lag_elem        (lag_elem),
       .lag_op          (lag_op),
       .lag_addr        (lag_addr),
-      .lag_fail_map    (lag_fail_map & {NMEM{~seq_busy}}),
+      .lag_fail_map    (ctrl_lag_fail & {NMEM{~seq_busy}}),
       .ret_fail        (ctrl_ret_fail),
       .eng_stopped     (eng_stopped),
       .diag_fill_stop  (eng_fill_stop),
@@ -362,7 +376,7 @@ module wm_ctrl (
   // The batch start clears the fail map before any read of the batch returns
   always @(posedge clk) begin
     if (batch_start && !eng_busy) ctrl_fail_q <= {NMEM{1'b0}};
-    else if (!seq_busy) ctrl_fail_q <= ctrl_fail_q | lag_fail_map;
+    else if (!seq_busy) ctrl_fail_q <= ctrl_fail_q | ctrl_lag_fail;
   end
 
   always @(posedge clk or negedge rst_n) begin
