@@ -9,13 +9,14 @@ module tb_top;
 `include "wm_opcodes.vh"
 `include "wm_regmap.vh"
 `include "wm_repair.vh"
+`include "rom_signature.vh"
 
   // Build parameters
 `ifdef WM_BUILD_REDUCED
-  localparam integer NUM_CLUSTERS = 3;
-  localparam [MAX_CLUSTERS*CL_SHAPE_W-1:0] CL_SHAPE = 8'h24;
-  localparam [MAX_CLUSTERS*CL_MEMS_W-1:0] CL_MEMS = 20'h00421;
-  localparam [MAX_CLUSTERS*CL_STAGES_W-1:0] CL_STAGES = 128'h00000000_00000000_00000003_00000001;
+  localparam integer NUM_CLUSTERS = 4;
+  localparam [MAX_CLUSTERS*CL_SHAPE_W-1:0] CL_SHAPE = 8'hE4;
+  localparam [MAX_CLUSTERS*CL_MEMS_W-1:0] CL_MEMS = 20'h08421;
+  localparam [MAX_CLUSTERS*CL_STAGES_W-1:0] CL_STAGES = 128'h00000002_00000000_00000003_00000001;
 `else
   localparam integer NUM_CLUSTERS = 4;
   localparam [MAX_CLUSTERS*CL_SHAPE_W-1:0] CL_SHAPE = 8'h90;
@@ -35,6 +36,11 @@ module tb_top;
   localparam integer N72 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_S72);
   localparam integer N128 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_T128);
   localparam integer N32 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_S32);
+  localparam integer NR32 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_R32);
+  localparam integer NR32_PORTS = (NR32 > 0) ? NR32 : 1;
+
+  // Every ROM holds the test image, so each R32 field carries its signature
+  localparam [2047:0] ROM_SIGNATURE = rom_signatures();
 
   // Clock periods in ps, tck exactly nine clk periods and offset from clk edges
   localparam integer CLK_HALF = 1111;
@@ -143,6 +149,15 @@ module tb_top;
   wire [N32*S32_DW-1:0] m32_din;
   wire [N32*S32_DW-1:0] m32_dout;
 
+  // R32 ports, one unused field in a build without a ROM
+  reg [NR32_PORTS-1:0] fr32_me;
+  reg [NR32_PORTS*R32_AW-1:0] fr32_addr;
+  wire [NR32_PORTS*R32_DW-1:0] fr32_rdata;
+  wire [NR32_PORTS-1:0] mr32_me;
+  wire [NR32_PORTS-1:0] mr32_cken;
+  wire [NR32_PORTS*R32_AW-1:0] mr32_addr;
+  wire [NR32_PORTS*R32_DW-1:0] mr32_dout;
+
   // Fault injection requests
   string fault_file;
   integer fault_mem;
@@ -164,7 +179,8 @@ module tb_top;
       .NUM_CLUSTERS(NUM_CLUSTERS),
       .CL_SHAPE(CL_SHAPE),
       .CL_MEMS(CL_MEMS),
-      .CL_STAGES(CL_STAGES)
+      .CL_STAGES(CL_STAGES),
+      .ROM_SIGNATURE(ROM_SIGNATURE)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -222,7 +238,14 @@ module tb_top;
       .m32_we(m32_we),
       .m32_addr(m32_addr),
       .m32_din(m32_din),
-      .m32_dout(m32_dout)
+      .m32_dout(m32_dout),
+      .fr32_me(fr32_me),
+      .fr32_addr(fr32_addr),
+      .fr32_rdata(fr32_rdata),
+      .mr32_me(mr32_me),
+      .mr32_cken(mr32_cken),
+      .mr32_addr(mr32_addr),
+      .mr32_dout(mr32_dout)
   );
 
   // No APB, eFuse or repair ports in Lean
@@ -243,6 +266,7 @@ module tb_top;
       .CL_SHAPE(CL_SHAPE),
       .CL_MEMS(CL_MEMS),
       .CL_STAGES(CL_STAGES),
+      .ROM_SIGNATURE(ROM_SIGNATURE),
       .IDCODE(IDCODE)
   ) u_dut (
       .clk(clk),
@@ -326,7 +350,14 @@ module tb_top;
       .m32_we(m32_we),
       .m32_addr(m32_addr),
       .m32_din(m32_din),
-      .m32_dout(m32_dout)
+      .m32_dout(m32_dout),
+      .fr32_me(fr32_me),
+      .fr32_addr(fr32_addr),
+      .fr32_rdata(fr32_rdata),
+      .mr32_me(mr32_me),
+      .mr32_cken(mr32_cken),
+      .mr32_addr(mr32_addr),
+      .mr32_dout(mr32_dout)
   );
 `endif
 
@@ -421,6 +452,26 @@ module tb_top;
         if (fault_mem == shape_global(SHAPE_S32, k)) u_mem.load_faults(fault_file, fault_clear, fault_phase, fault_append);
       always @(negedge test_active[shape_global(SHAPE_S32, k)])
         if (transient_armed[shape_global(SHAPE_S32, k)]) u_mem.drop_faults();
+    end
+
+    // ROMs load the test image, a build without one leaves its unused field at 0
+    for (k = 0; k < NR32; k = k + 1) begin : g_r32
+      wm_rom_model #(
+          .GLOBAL_INDEX(shape_global(SHAPE_R32, k)),
+          .AW(R32_AW),
+          .DW(R32_DW),
+          .CB(R32_CB),
+          .IMAGE("dv/tests/cases/rom_image.hex")
+      ) u_mem (
+          .clk(clk),
+          .me(mr32_me[k]),
+          .cken(mr32_cken[k]),
+          .addr(mr32_addr[k*R32_AW+:R32_AW]),
+          .dout(mr32_dout[k*R32_DW+:R32_DW])
+      );
+    end
+    if (NR32 == 0) begin : g_no_r32
+      assign mr32_dout = '0;
     end
   endgenerate
 
@@ -523,6 +574,9 @@ module tb_top;
     for (k = 0; k < N32; k = k + 1) begin : g_unsafe32
       assign func_unsafe[shape_global(SHAPE_S32, k)] = |f32_rdata[k*S32_DW+:S32_DW];
     end
+    for (k = 0; k < NR32; k = k + 1) begin : g_unsafe_r32
+      assign func_unsafe[shape_global(SHAPE_R32, k)] = |fr32_rdata[k*R32_DW+:R32_DW];
+    end
   endgenerate
 
   // Port checks
@@ -574,6 +628,16 @@ module tb_top;
           first = first + wm_cl_mems(CL_MEMS, c);
         end
       end
+    end
+  endfunction
+
+  // Signature vector of the top parameter, the image's signature in every R32 field
+  function automatic [2047:0] rom_signatures();
+    integer k;
+    begin
+      rom_signatures = '0;
+      for (k = 0; k < NR32; k = k + 1)
+        rom_signatures[32*shape_global(SHAPE_R32, k)+:32] = `WM_ROM_IMAGE_SIGNATURE;
     end
   endfunction
 
@@ -660,9 +724,9 @@ module tb_top;
   task automatic finish_test();
     integer total;
 `ifdef WM_LEAN
-    total = errors + u_checks.errors;
+    total = errors + u_checks.errors + rom_errors();
 `else
-    total = errors + u_checks.errors + u_efuse.errors;
+    total = errors + u_checks.errors + u_efuse.errors + rom_errors();
 `endif
     if (total == 0) $display("TEST PASSED: %s", test_name);
     else $display("TEST FAILED: %s with %0d errors", test_name, total);
@@ -751,12 +815,13 @@ module tb_top;
   always @(rst_n) last_rst_change = $time;
 
   // Count changes at distinct times; held enables change only on a rising clk edge
-  always @(m72_me or m72_cken or m128_re or m128_rcken or m128_we or m128_wcken or m32_me or m32_cken) begin
+  always @(m72_me or m72_cken or m128_re or m128_rcken or m128_we or m128_wcken or m32_me or m32_cken or mr32_me or
+           mr32_cken) begin
     if ($time != enable_change_time) enable_change_count = enable_change_count + 1;
     enable_change_time = $time;
     if (enable_monitor && rst_n === 1'b1 && $time != last_clk_rise && $time != last_rst_change)
-      fail($sformatf("macro enable changed away from a rising clk edge: m72_me %b m72_cken %b m128_re %b m128_we %b m32_me %b m32_cken %b",
-                     m72_me, m72_cken, m128_re, m128_we, m32_me, m32_cken));
+      fail($sformatf("macro enable changed away from a rising clk edge: m72_me %b m72_cken %b m128_re %b m128_we %b m32_me %b m32_cken %b mr32_me %b mr32_cken %b",
+                     m72_me, m72_cken, m128_re, m128_we, m32_me, m32_cken, mr32_me, mr32_cken));
   end
 
   task automatic mark_update();
@@ -792,6 +857,7 @@ module tb_top;
         f128_waddr[k*T128_AW+:T128_AW] = addr[T128_AW-1:0];
         f128_wdata[k*T128_DW+:T128_DW] = data[T128_DW-1:0];
       end
+      SHAPE_R32: fail($sformatf("functional write to ROM %0d, which has no write port", g));
       default: begin
         f32_me[k] = 1'b1;
         f32_we[k] = 1'b1;
@@ -819,6 +885,10 @@ module tb_top;
         f128_re[k] = 1'b1;
         f128_raddr[k*T128_AW+:T128_AW] = addr[T128_AW-1:0];
       end
+      SHAPE_R32: begin
+        fr32_me[k] = 1'b1;
+        fr32_addr[k*R32_AW+:R32_AW] = addr[R32_AW-1:0];
+      end
       default: begin
         f32_me[k] = 1'b1;
         f32_we[k] = 1'b0;
@@ -837,6 +907,7 @@ module tb_top;
         ded = f72_ded[k];
       end
       SHAPE_T128: data[T128_DW-1:0] = f128_rdata[k*T128_DW+:T128_DW];
+      SHAPE_R32: data[R32_DW-1:0] = fr32_rdata[k*R32_DW+:R32_DW];
       default: data[S32_DW-1:0] = f32_rdata[k*S32_DW+:S32_DW];
     endcase
   endtask
@@ -870,12 +941,65 @@ module tb_top;
         f128_re[k] = 1'b0;
         f128_we[k] = 1'b0;
       end
+      SHAPE_R32: fr32_me[k] = 1'b0;
       default: begin
         f32_me[k] = 1'b0;
         f32_we[k] = 1'b0;
       end
     endcase
   endtask
+
+  // ROM helpers for the first ROM of the build
+
+  // Start functional reads of the first ROM at the next falling clk edge. A read is
+  // requested every cycle until rom_read_stop, rom_read_next changes the address, and the
+  // data of an address appears on fr32_rdata one cycle after it.
+  task automatic rom_read_start(input [R32_AW-1:0] addr);
+    if (NR32 == 0) begin
+      fail("no ROM in this build");
+      return;
+    end
+    @(negedge clk);
+    fr32_me[0] = 1'b1;
+    fr32_addr[R32_AW-1:0] = addr;
+  endtask
+
+  task automatic rom_read_next(input [R32_AW-1:0] addr);
+    @(negedge clk);
+    fr32_addr[R32_AW-1:0] = addr;
+  endtask
+
+  task automatic rom_read_stop();
+    @(negedge clk);
+    fr32_me[0] = 1'b0;
+  endtask
+
+  // Fault injection on the first ROM, kinds named as in the reference model (CELL, IO,
+  // WORDLINE, DECMAP, DECAND, DECOR, DECNONE)
+  task automatic rom_inject(input string kind, input integer address, input integer bit_index, input integer value,
+                            input integer other);
+`ifdef WM_BUILD_REDUCED
+    g_r32[0].u_mem.inject_line($sformatf("rfault %s %h %0d %0d %h", kind, address, bit_index, value, other));
+`else
+    fail("no ROM in this build");
+`endif
+  endtask
+
+  task automatic rom_clear_faults();
+`ifdef WM_BUILD_REDUCED
+    g_r32[0].u_mem.clear_faults();
+`else
+    fail("no ROM in this build");
+`endif
+  endtask
+
+  // Errors counted by the ROM models
+  function automatic integer rom_errors();
+    rom_errors = 0;
+`ifdef WM_BUILD_REDUCED
+    rom_errors = g_r32[0].u_mem.errors;
+`endif
+  endfunction
 
   // Bus-functional models
 `include "wm_bfm_jtag.svh"
@@ -934,6 +1058,8 @@ module tb_top;
     f32_we = '0;
     f32_addr = '0;
     f32_wdata = '0;
+    fr32_me = '0;
+    fr32_addr = '0;
     vec_me = '0;
     vec_we = '0;
     vec_addr = '0;
