@@ -317,10 +317,10 @@ module wm_ctrl (
       .lag_fail_map(lag_fail_map)
   );
 
-  // Drop a ROM's signature check once its batch has ended early
-  // A hold that reaches the collar between the check's issue and its arrival keeps the last
-  // reads out of the MISR, so the check would fail a good ROM. The engine marks that stop
-  // early before the check's slot returns.
+  // Drop a ROM's fails once its batch has ended early
+  // A read that a hold drops at the collar returns MISR bits in its slot, and a check behind
+  // it compares an incomplete MISR, so either would fail a good ROM. The engine marks the
+  // stop early before those slots return.
   wire [NMEM-1:0] ctrl_lag_fail;
 
   generate
