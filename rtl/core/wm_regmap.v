@@ -519,6 +519,9 @@ module wm_regmap (
         localparam integer REPAIRABLE = wm_shape_repairable(SHAPE);
         localparam integer CFG_STORED_W = (FULL != 0 && REPAIRABLE != 0) ? CFG_W : CFG_BASE_W;
 
+        // Reset a ROM controller to ROM read, the one algorithm it accepts
+        localparam [CFG_W-1:0] CFG_RESET = (SHAPE == SHAPE_R32) ? CFG_ROM_RESET : {CFG_W{1'b0}};
+
         wire acc_this_s = sel_ctrl_s & (acc_ctrl_s == c);
         wire wr_ctrl_s = acc_write_s & acc_this_s & ~sched_busy[c];
         wire                 wr_readout_s = acc_write_s & acc_this_s & ctrl_diag_stopped[c] &
@@ -535,6 +538,9 @@ module wm_regmap (
         reg [31:0] dstat_word_s;
         reg [31:0] rctrl_word_s;
         reg [31:0] cstat_word_s;
+        wire [CFG_STORED_W-1:0] load_cfg_s =
+            (load_set_s[CFG_STORED_W-1:0] & CFG_RESET[CFG_STORED_W-1:0]) |
+            (load_clear_s[CFG_STORED_W-1:0] & ~CFG_RESET[CFG_STORED_W-1:0]);
 
         wm_regmap_field #(
             .WIDTH(CFG_STORED_W)
@@ -542,7 +548,7 @@ module wm_regmap (
             .clk  (clk),
             .rst_n(rst_n),
             .en   (wr_ctrl_s & (acc_creg_s == CREG_CFG)),
-            .d    (load_clear_s[CFG_STORED_W-1:0]),
+            .d    (load_cfg_s),
             .q    (cfg_s[CFG_STORED_W-1:0])
         );
 
