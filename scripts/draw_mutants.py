@@ -226,6 +226,26 @@ def candidates(unit):
                 in_always = in_reset = False
 
 
+def lines_of_commits(commits):
+    """The (file, line) pairs of the working tree that git blame gives to one of the commits."""
+    wanted = {
+        subprocess.run(["git", "rev-parse", "--verify", f"{commit}^{{commit}}"], check=True, capture_output=True,
+                       text=True).stdout.strip()
+        for commit in commits
+    }
+    files = subprocess.run(["git", "ls-files", "rtl"], check=True, capture_output=True, text=True).stdout.split()
+    lines = set()
+    for path in files:
+        if not path.endswith(".v"):
+            continue
+        blame = subprocess.run(["git", "blame", "--porcelain", path], check=True, capture_output=True,
+                               text=True).stdout
+        for match in re.finditer(r"^([0-9a-f]{40}) \d+ (\d+)", blame, re.MULTILINE):
+            if match.group(1) in wanted:
+                lines.add((path, int(match.group(2))))
+    return lines
+
+
 def random_source(path):
     """Writes a fixed stream of bytes for shuf, the same on every machine."""
     os.makedirs(os.path.dirname(path), exist_ok=True)
@@ -246,6 +266,8 @@ def main():
     parser.add_argument("count", type=int)
     parser.add_argument("--class", dest="only", choices=run_mutants.CLASSES,
                         help="draw lines of this class only, instead of half control and half datapath")
+    parser.add_argument("--commits", nargs="+", metavar="REV",
+                        help="draw only lines that git blame gives to these commits")
     parser.add_argument("--table", default="dv/mutants/table.tsv")
     args = parser.parse_args()
 
@@ -256,11 +278,14 @@ def main():
 
     # Shuffle the candidate lines
     pool = {}
+    allowed = lines_of_commits(args.commits) if args.commits else None
     for path, number, code, kind, context in candidates(args.unit):
+        if allowed is not None and (path, number) not in allowed:
+            continue
         if (path, number) not in taken:
             pool[f"{path}:{number}"] = (path, number, code, kind, context)
     if not pool:
-        print(f"draw: no candidate lines in rtl/{args.unit}")
+        print(f"draw: no candidate lines in rtl/{args.unit}{' from those commits' if args.commits else ''}")
         return 1
     source = os.path.join("build", "mutants", "random_source")
     random_source(source)
