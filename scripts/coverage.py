@@ -15,6 +15,14 @@ TARGET = 90.0
 BRANCH_COMMENTS = ("if", "else", "elsif", "case")
 WAIVER_KINDS = ("line", "bin", "unit")
 TIMEOUT_FACTOR = 2
+# ROM work, reported on its own: the R32 collar whole, and in the cluster, the core and the
+# controller the generate blocks of R32 and ROM and every line that names a ROM signal or
+# constant, with the block such a line opens
+ROM_UNITS = ("rtl/collar/wm_collar_r32.v",)
+ROM_PARTS = ("rtl/core/wm_cluster.v", "rtl/core/wm_mbist_core.v", "rtl/bist/*.v")
+ROM_BLOCK = re.compile(r"\bbegin\s*:\s*g_\w*(r32|rom)\w*", re.IGNORECASE)
+ROM_MARKER = re.compile(r"\b(IS_ROM|SHAPE_R32|R32_\w+|\w*r32\w*|ALGO_ROM_READ|ROM_BASE_ROM_READ|CMD_SIGCHECK|"
+                        r"ENG_CHECK|eng_in_check|eng_check\w*|lag_check\w*|E_UP_R0|E_DOWN_R0_LAST|\w*SIGNATURES?)\b")
 BINARY = re.compile(r"(?<![\w/])(?:\./)?build/((?:sim|simlean|unit)_[A-Za-z0-9_]+)/Vtb(?=$|[\s;&|)])")
 BUILD_DIR = re.compile(r"(?<![\w/])build/((?:sim|simlean|unit)_[A-Za-z0-9_]+)(?=$|[\s;&|)])")
 
@@ -118,9 +126,10 @@ def read_waivers(path):
 
 
 def collect(points):
-    """Source lines and branch points per RTL file, and covergroup bins, counts summed."""
+    """Source lines, branch and toggle points per RTL file, and covergroup bins, counts summed."""
     code = {}
     bins = {}
+    toggles = {}
     for fields, count in points:
         page = fields["page"]
         if page.startswith("v_covergroup/"):
@@ -128,6 +137,15 @@ def collect(points):
                 raise ReportError(f"covergroup point of {page} without a name")
             name = fields["h"]
             bins[name] = bins.get(name, 0) + count
+            continue
+        if page.startswith("v_toggle/"):
+            source = fields.get("f", "")
+            if source.startswith("rtl/"):
+                if "l" not in fields or "o" not in fields:
+                    raise ReportError(f"toggle point of {source} without l or o")
+                where = (int(fields["l"]), fields["o"])
+                per_file = toggles.setdefault(source, {})
+                per_file[where] = per_file.get(where, 0) + count
             continue
         if not (page.startswith("v_line/") or page.startswith("v_branch/")):
             continue
@@ -147,7 +165,79 @@ def collect(points):
         for number in line_list(fields.get("S", fields["l"])):
             unit["lines"].setdefault(number, {})
             unit["lines"][number][point] = unit["lines"][number].get(point, 0) + count
-    return code, bins
+    return code, bins, toggles
+
+
+def rom_lines(path):
+    """Line numbers of the ROM work in one RTL file, or None for the whole file."""
+    if path in ROM_UNITS:
+        return None
+    with open(path) as handle:
+        text = handle.read().split("\n")
+    chosen = set()
+    depth = 0
+    for number, raw in enumerate(text, 1):
+        code = raw.split("//", 1)[0]
+        opens = len(re.findall(r"\bbegin\b", code))
+        closes = len(re.findall(r"\bend\b", code))
+        # Take a marked line, and every line up to the end that closes a block it opens
+        if depth == 0 and (ROM_BLOCK.search(code) or (ROM_MARKER.search(code) and not
+                                                       re.match(r"\s*localparam\b", code))):
+            chosen.add(number)
+            depth = max(0, opens - closes)
+            continue
+        if depth > 0:
+            chosen.add(number)
+            depth += opens - closes
+            if depth <= 0:
+                depth = 0
+    return chosen
+
+
+def rom_report(code, toggles):
+    """Lines, branches and toggles of the ROM work against the target, for the record only."""
+    paths = list(ROM_UNITS)
+    for pattern in ROM_PARTS:
+        paths.extend(sorted(glob.glob(pattern)))
+    print(f"\n{'ROM work':44} {'lines':>16} {'branches':>16} {'toggles':>18}")
+    if not toggles:
+        print("coverage: no toggle points in the data, the builds ran without --coverage-toggle")
+    for path in paths:
+        if not os.path.isfile(path):
+            print(f"{path:44} missing")
+            continue
+        chosen = rom_lines(path)
+        if chosen is not None and not chosen:
+            continue
+        label = path if chosen is None else f"{path} (ROM lines)"
+        unit = code.get(path, {"branches": {}, "lines": {}})
+        lines = {n: hits for n, hits in unit["lines"].items() if chosen is None or n in chosen}
+        branches = {w: c for w, c in unit["branches"].items() if chosen is None or w[0] in chosen}
+        marks = {w: c for w, c in toggles.get(path, {}).items() if chosen is None or w[0] in chosen}
+        figures = []
+        below = []
+        for kind, total, hit in (("lines", len(lines), sum(1 for h in lines.values() if all(h.values()))),
+                                 ("branches", len(branches), sum(1 for c in branches.values() if c)),
+                                 ("toggles", len(marks), sum(1 for c in marks.values() if c))):
+            if total:
+                figures.append(f"{hit}/{total} {percent(hit, total):5.1f}%")
+                if percent(hit, total) < TARGET:
+                    below.append(kind)
+            else:
+                figures.append("-")
+        if below:
+            note = f"below {TARGET:.0f}%: {', '.join(below)}"
+        else:
+            note = "at target" if any(figure != "-" for figure in figures) else "no points"
+        print(f"{label:44} {figures[0]:>16} {figures[1]:>16} {figures[2]:>18}  {note}")
+        for n in sorted(n for n, h in lines.items() if not all(h.values())):
+            print(f"    line not covered: {path}:{n}")
+        for n, column, comment in sorted(w for w, c in branches.items() if not c):
+            print(f"    branch not covered: {path}:{n}:{column} {comment}")
+        missed = sorted(w for w, c in marks.items() if not c)
+        if missed:
+            print(f"    toggles not covered: {len(missed)}, first: "
+                  + " ".join(f"{name}@{n}" for n, name in missed[:8]))
 
 
 def percent(hit, total):
@@ -166,7 +256,7 @@ def report(args):
 
     points = read_data(merged)
     waivers = read_waivers(args.waivers)
-    code, bins = collect(points)
+    code, bins, toggles = collect(points)
     used = set()
     failures = 0
 
@@ -235,6 +325,7 @@ def report(args):
         branch_text = f"{branch_hit}/{len(unit['branches'])}"
         print(f"{source:44} {line_text:>16} {branch_text:>16}  not judged")
     uncovered_out.close()
+    rom_report(code, toggles)
 
     # Covergroup bins
     if not bins:
