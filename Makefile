@@ -72,6 +72,21 @@ build/simlean_%/Vtb: FORCE
 	verilator $(SIM_OPTIONS) $(SIM_MODEL_FLAGS) -DWM_LEAN $(if $(filter reduced,$*),-DWM_BUILD_REDUCED) \
 		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/lean_$*.f -f dv/tb/tb.f
 
+# Test builds of the reduced file lists without the ROM cluster, for the tests of an
+# absent controller. They run only those short tests, so their model is compiled
+# without optimization like the Lean default's.
+NOROM_OPTIONS := -DWM_BUILD_NOROM -MAKEFLAGS OPT_FAST=-O0
+
+build/sim_norom/Vtb: FORCE
+	@mkdir -p $(@D)
+	verilator $(SIM_OPTIONS) $(NOROM_OPTIONS) \
+		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/full_reduced.f -f dv/tb/tb.f
+
+build/simlean_norom/Vtb: FORCE
+	@mkdir -p $(@D)
+	verilator $(SIM_OPTIONS) $(NOROM_OPTIONS) -DWM_LEAN \
+		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/lean_reduced.f -f dv/tb/tb.f
+
 build/unit_%/Vtb: FORCE
 	@mkdir -p $(@D)
 	verilator $(SIM_OPTIONS) --top-module tb_$* --Mdir $(@D) -o Vtb -f dv/unit/$*/tb.f
@@ -86,6 +101,7 @@ COV_OPTIONS := --binary --timing --assert --x-initial unique --x-assign unique \
 	--coverage-line --coverage-user -DWM_COVERAGE dv/coverage/coverage.vlt
 COV_BINARIES := $(COV_DIR)/sim_default/Vtb $(COV_DIR)/sim_reduced/Vtb \
 	$(COV_DIR)/simlean_default/Vtb $(COV_DIR)/simlean_reduced/Vtb \
+	$(COV_DIR)/sim_norom/Vtb $(COV_DIR)/simlean_norom/Vtb \
 	$(COV_DIR)/unit_march/Vtb $(COV_DIR)/unit_bira/Vtb $(COV_DIR)/unit_chain/Vtb
 COV_JOBS ?= 3
 COV_SIM_JOBS ?= 1
@@ -99,6 +115,16 @@ $(COV_DIR)/simlean_%/Vtb: FORCE
 	@mkdir -p $(@D)
 	verilator $(COV_OPTIONS) -DWM_LEAN $(if $(filter reduced,$*),-DWM_BUILD_REDUCED) \
 		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/lean_$*.f -f dv/tb/tb.f
+
+$(COV_DIR)/sim_norom/Vtb: FORCE
+	@mkdir -p $(@D)
+	verilator $(COV_OPTIONS) -DWM_BUILD_NOROM \
+		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/full_reduced.f -f dv/tb/tb.f
+
+$(COV_DIR)/simlean_norom/Vtb: FORCE
+	@mkdir -p $(@D)
+	verilator $(COV_OPTIONS) -DWM_BUILD_NOROM -DWM_LEAN \
+		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/lean_reduced.f -f dv/tb/tb.f
 
 $(COV_DIR)/unit_%/Vtb: FORCE
 	@mkdir -p $(@D)

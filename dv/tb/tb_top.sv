@@ -12,7 +12,13 @@ module tb_top;
 `include "rom_signature.vh"
 
   // Build parameters
-`ifdef WM_BUILD_REDUCED
+`ifdef WM_BUILD_NOROM
+  // Reduced build without its ROM cluster, so controller 3 is absent
+  localparam integer NUM_CLUSTERS = 3;
+  localparam [MAX_CLUSTERS*CL_SHAPE_W-1:0] CL_SHAPE = 8'h24;
+  localparam [MAX_CLUSTERS*CL_MEMS_W-1:0] CL_MEMS = 20'h00421;
+  localparam [MAX_CLUSTERS*CL_STAGES_W-1:0] CL_STAGES = 128'h00000000_00000000_00000003_00000001;
+`elsif WM_BUILD_REDUCED
   localparam integer NUM_CLUSTERS = 4;
   localparam [MAX_CLUSTERS*CL_SHAPE_W-1:0] CL_SHAPE = 8'hE4;
   localparam [MAX_CLUSTERS*CL_MEMS_W-1:0] CL_MEMS = 20'h08421;

@@ -76,7 +76,9 @@ function automatic integer algorithm_elements(input integer algorithm);
 endfunction
 
 function automatic string scenario_build_name();
-`ifdef WM_BUILD_REDUCED
+`ifdef WM_BUILD_NOROM
+  scenario_build_name = "norom";
+`elsif WM_BUILD_REDUCED
   scenario_build_name = "reduced";
 `else
   scenario_build_name = "default";
