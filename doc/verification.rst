@@ -460,8 +460,8 @@ Scenario and script files are in ``dv/tests/cases``.
        first and last program store elements as valid starts
    * - ``absent_controller_apb``, ``absent_controller_tap``,
        ``absent_controller_wsp``
-     - the register block of the controller that the reduced build lacks,
-       through each path (`Specification corner cases`_)
+     - the register block of controller 3 through each path on the
+       three-cluster build (`Specification corner cases`_)
    * - ``error_read_data_apb``, ``error_read_data_tap``
      - read data that comes with an error response (`Specification corner
        cases`_)
@@ -656,7 +656,8 @@ Scenario and script files are in ``dv/tests/cases``.
      - functional traffic and SECDED INTEST
    * - ``lean_absent_controller_tap``, ``lean_absent_controller_wsp``,
        ``lean_error_read_data_wsp``
-     - the absent controller and error read data checks through WDR_REG
+     - the absent controller checks (three-cluster Lean build) and the error
+       read data checks through WDR_REG
    * - ``lean_iso_entry_run``, ``lean_iso_entry_safe``,
        ``lean_iso_entry_clamp``, ``lean_iso_entry_intest``,
        ``lean_iso_intest_exit``
@@ -1008,16 +1009,21 @@ which applies the record only when COMMIT blew and starts the next record at
 START when START did not blow. A repair then finds the lost spare again before
 the next cut, and a last programming and power-on load check the append point.
 
-``absent_controller_apb``, ``absent_controller_tap``, ``absent_controller_wsp``
-and their Lean forms write distinct settings to every built controller, then
-read, write and read again every word of the block of controller 3. Every
-register must read 0 without an error, writes to CFG, PAUSE, DIAG_START and
-STOP_AT must be accepted and ignored, writes to READOUT_CTRL and the read-only
-registers and every access to offsets +0x2C to +0x3C (and REPAIR_STATUS in
-Lean) must answer with the error response. The built controllers must keep
-their settings, and the absent controller's bits of IRQ_ENABLE, STATUS and
-IRQ_STATUS must read 0 after a start with nothing selected. CFG.REPAIR of
-every cluster without spares must read 0.
+The reduced builds have all four controllers, so ``absent_controller_apb``,
+``absent_controller_tap``, ``absent_controller_wsp`` and their Lean forms run
+on two test builds of the reduced file lists without the ROM cluster
+(``build/sim_norom/Vtb`` and ``build/simlean_norom/Vtb``, define
+``WM_BUILD_NOROM``). These have the clusters S72, T128 and S32 of the reduced
+builds and no cluster 3, and their model is compiled without optimization
+because they run only these tests. The tests write distinct settings to every
+built controller, then read, write and read again every word of the block of
+controller 3. Every register must read 0 without an error, writes to CFG,
+PAUSE, DIAG_START and STOP_AT must be accepted and ignored, writes to
+READOUT_CTRL and the read-only registers and every access to offsets +0x2C
+to +0x3C (and REPAIR_STATUS in Lean) must answer with the error response. The
+built controllers must keep their settings, and the absent controller's bits of
+IRQ_ENABLE, STATUS and IRQ_STATUS must read 0 after a start with nothing
+selected. CFG.REPAIR of every cluster without spares must read 0.
 
 ``error_read_data_apb`` reads ID and then each unmapped word of the model's
 register table, and every unmapped read must answer with PSLVERR and
@@ -1063,10 +1069,11 @@ Coverage
 
 ``make coverage`` builds every simulation binary of the test list again with
 Verilator line and covergroup coverage (``--coverage-line --coverage-user``)
-into ``build/cov``: the Full and Lean tops in their default and reduced builds,
-and the controller, repair-analysis and repair-chain unit testbenches. It runs every
-simulation test of ``dv/tests/list.txt`` on those binaries, each test writing
-its own data file, merges the files into ``build/cov/coverage.dat`` with
+into ``build/cov``: the Full and Lean tops in their default and reduced builds
+and in the three-cluster builds without the ROM, and the controller,
+repair-analysis and repair-chain unit testbenches. It runs every simulation
+test of ``dv/tests/list.txt`` on those binaries, each test writing its own data
+file, merges the files into ``build/cov/coverage.dat`` with
 ``verilator_coverage`` and reports them with ``scripts/coverage.py``. Tests
 that run no simulation (the model's self-checks) are left out, and every
 time-out is doubled because the instrumented binaries run slower. The report
