@@ -79,15 +79,25 @@ module wm_lag #(
     end
   end
 
+  // Count the returning op of the element
+  // The op index has a reset because its clear at the first op maps to logic that feeds the
+  // flop's own output on two paths, which a gate-level run that starts from X cannot resolve.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_op_q <= {OP_IDX_W{1'b0}};
+    end else if (lag_first && !batch_start) begin
+      lag_op_q <= {OP_IDX_W{1'b0}};
+    end else if (lag_step && !batch_start) begin
+      lag_op_q <= lag_wrap ? {OP_IDX_W{1'b0}} : lag_op_q + 1'b1;
+    end
+  end
+
   // Load the element at its first returning op
   always @(posedge clk) begin
     if (lag_first && !batch_start) begin
       lag_elem_q <= eng_elem;
-      lag_op_q   <= {OP_IDX_W{1'b0}};
       lag_last_q <= eng_last_op;
       lag_down_q <= eng_down;
-    end else if (lag_step && !batch_start) begin
-      lag_op_q <= lag_wrap ? {OP_IDX_W{1'b0}} : lag_op_q + 1'b1;
     end
   end
 
