@@ -14,7 +14,7 @@ import macro_area
 # nothing else. The remaining top-level logic is the last row.
 ALLOWANCES = [
     ("48 collars, test mux, compare, isolation, readout mask, pipeline flops", 2100,
-     ["wm_collar_s72", "wm_collar_t128", "wm_collar_s32"]),
+     ["wm_collar_s72", "wm_collar_t128", "wm_collar_s32", "wm_collar_r32"]),
     ("16 SECDED encoder and decoder pairs with their INTEST multiplexers", 1000,
      ["wm_secded_enc", "wm_secded_dec"]),
     ("spines and return lines", 100, ["wm_spine"]),
@@ -33,7 +33,7 @@ GLUE_LABEL = "top-level synchronizers and glue"
 GLUE_ALLOWANCE = 100
 
 UNITS = [unit for _, _, units in ALLOWANCES for unit in units]
-COLLARS = ["wm_collar_s72", "wm_collar_t128", "wm_collar_s32"]
+COLLARS = ["wm_collar_s72", "wm_collar_t128", "wm_collar_s32", "wm_collar_r32"]
 SECDED = ["wm_secded_enc", "wm_secded_dec"]
 TOP_LEVEL = "top level"
 

@@ -1,14 +1,15 @@
-# Synthesis and timing of the default builds, layout of the reduced builds and
-# gate-level simulation of the default builds
+# Synthesis and timing of the default builds, collar areas of the Full reduced build,
+# layout of the reduced builds and gate-level simulation of the default builds
 
 SYNTH_VARIANTS := full lean
 FLOW_SYNTH_DIR := build/flow_synth_
 PNR_XP_CELLS ?= 0
 PYTHON ?= python3
 
-.PHONY: synth synth-flat $(SYNTH_VARIANTS:%=synth-%)
+.PHONY: synth synth-flat synth-full_reduced $(SYNTH_VARIANTS:%=synth-%)
 
 synth: $(SYNTH_VARIANTS:%=synth-%)
+	$(MAKE) --no-print-directory synth-full_reduced COLLAR_DEFAULT_STAT=build/synth/stat.json
 
 # The Full build keeps its reports in build/synth, Lean in build/synth_lean. The area
 # per unit comes from a run that keeps the hierarchy, and the area target and the
@@ -61,6 +62,27 @@ $(SYNTH_VARIANTS:%=synth-%): synth-%: $(FLOW_SYNTH_DIR)%/netlist.v
 		$(FLOW_SYNTH_DIR)$*/reports/asap7/wm_mbist_$*/base/synth_stat.txt \
 		$(SYNTH_DIR)/sta_summary.txt | tee $(SYNTH_DIR)/area.txt
 	@echo "synth: $* hierarchical run, timing and report took $$(( $$(date +%s) - $$(cat $(SYNTH_DIR)/start_time) )) s"
+
+# Area of each collar shape from a hierarchical run of the Full reduced build, which holds
+# the only ROM. make synth runs it last and prints the Full default build's figures beside it.
+synth-full_reduced: SYNTH_DIR := build/synth_full_reduced
+
+synth-full_reduced:
+	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
+	@test -f rtl/full_reduced.f || { echo "synth: missing rtl/full_reduced.f" >&2; exit 1; }
+	@test -f rtl/full_reduced.params || { echo "synth: missing rtl/full_reduced.params" >&2; exit 1; }
+	@mkdir -p $(SYNTH_DIR)
+	@rm -f $(SYNTH_DIR)/*.v $(SYNTH_DIR)/*.json $(SYNTH_DIR)/*.txt $(SYNTH_DIR)/*.log
+	@date +%s > $(SYNTH_DIR)/start_time
+	@echo "synth: full reduced build, wm_mbist_full, PNR_XP_CELLS=$(PNR_XP_CELLS), reports in $(SYNTH_DIR)"
+	SYNTH_TOP=wm_mbist_full SYNTH_FILELIST=rtl/full_reduced.f SYNTH_PARAMS=rtl/full_reduced.params \
+		SYNTH_DIR=$(SYNTH_DIR) TMPDIR=/tmp PNR_XP_CELLS=$(PNR_XP_CELLS) \
+		yosys -q -l $(SYNTH_DIR)/synth.log -c syn/synth.tcl \
+		|| { tail -n 30 $(SYNTH_DIR)/synth.log >&2; echo "synth: yosys failed" >&2; exit 1; }
+	$(PYTHON) syn/collar_area.py --top wm_mbist_full --params rtl/full_reduced.params \
+		$(if $(COLLAR_DEFAULT_STAT),--default $(COLLAR_DEFAULT_STAT)) \
+		$(SYNTH_DIR)/stat.json | tee $(SYNTH_DIR)/collar_area.txt
+	@echo "synth: full reduced hierarchical run and report took $$(( $$(date +%s) - $$(cat $(SYNTH_DIR)/start_time) )) s"
 
 # Layout of the reduced builds, one memory per shape, through detailed route and the
 # report at both corners. The default builds pass 40,000 cells, so make synth times

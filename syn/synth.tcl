@@ -1,4 +1,4 @@
-# Default-build synthesis on ASAP7
+# Hierarchical synthesis on ASAP7
 
 yosys -import
 
@@ -44,12 +44,30 @@ foreach pattern $patterns {
   lappend dont_use -dont_use $pattern
 }
 
+# Read the top-level parameters of a reduced build, one NAME=VALUE a line
+set overrides {}
+if {[info exists ::env(SYNTH_PARAMS)] && $::env(SYNTH_PARAMS) ne ""} {
+  set handle [open $::env(SYNTH_PARAMS)]
+  set lines [split [read $handle] "\n"]
+  close $handle
+  foreach line $lines {
+    if {[regexp {^\s*(#|//|$)} $line]} {
+      continue
+    }
+    if {![regexp {^\s*([A-Za-z_][A-Za-z0-9_]*)\s*=\s*([^\s"]+)\s*$} $line -> name value]} {
+      error "synth: cannot parse $::env(SYNTH_PARAMS) line: $line"
+    }
+    lappend overrides -G $name=$value
+  }
+  puts "synth: [expr {[llength $overrides] / 2}] parameters from $::env(SYNTH_PARAMS)"
+}
+
 # Read the design with one module per instance
 puts "synth: reading $filelist"
 foreach lib $libs {
   read_liberty -lib $lib
 }
-read_slang --std 1364-2005 --top $top -f $filelist --keep-hierarchy \
+read_slang --std 1364-2005 --top $top -f $filelist {*}$overrides --keep-hierarchy \
   --blackboxed-module wm_clk_gate
 hierarchy -check -top $top
 
