@@ -71,15 +71,17 @@ set clk_functional_inputs [get_ports {
   f72_me* f72_we* f72_addr* f72_wdata*
   f128_re* f128_raddr* f128_we* f128_waddr* f128_wdata*
   f32_me* f32_we* f32_addr* f32_wdata*
+  fr32_me* fr32_addr*
 }]
 set clk_functional_outputs [get_ports {
-  f72_rdata* f72_sec* f72_ded* f128_rdata* f32_rdata*
+  f72_rdata* f72_sec* f72_ded* f128_rdata* f32_rdata* fr32_rdata*
 }]
-set macro_read_data [get_ports {m72_dout* m128_dout* m32_dout*}]
+set macro_read_data [get_ports {m72_dout* m128_dout* m32_dout* mr32_dout*}]
 set macro_controls [get_ports {
   m72_me* m72_cken* m72_we* m72_addr* m72_din*
   m128_re* m128_rcken* m128_raddr* m128_we* m128_wcken* m128_waddr* m128_din*
   m32_me* m32_cken* m32_we* m32_addr* m32_din*
+  mr32_me* mr32_cken* mr32_addr*
 }]
 set clk_soc_outputs [get_ports {irq test_active* func_rst_n}]
 
