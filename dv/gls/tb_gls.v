@@ -152,6 +152,15 @@ module tb_gls;
   wire [31:0] sram_dout;
   reg fault_on;
 
+  // R32 port group, one unused field in the default builds
+  reg fr32_me;
+  reg [10:0] fr32_addr;
+  wire [31:0] fr32_rdata;
+  wire mr32_me;
+  wire mr32_cken;
+  wire [10:0] mr32_addr;
+  reg [31:0] mr32_dout;
+
   // Bookkeeping
   integer errors;
   integer x_reports;
@@ -220,7 +229,14 @@ module tb_gls;
       .m32_we(m32_we),
       .m32_addr(m32_addr),
       .m32_din(m32_din),
-      .m32_dout(m32_dout)
+      .m32_dout(m32_dout),
+      .fr32_me(fr32_me),
+      .fr32_addr(fr32_addr),
+      .fr32_rdata(fr32_rdata),
+      .mr32_me(mr32_me),
+      .mr32_cken(mr32_cken),
+      .mr32_addr(mr32_addr),
+      .mr32_dout(mr32_dout)
   );
 
   // Ports that Lean does not have
@@ -322,7 +338,14 @@ module tb_gls;
       .m32_we(m32_we),
       .m32_addr(m32_addr),
       .m32_din(m32_din),
-      .m32_dout(m32_dout)
+      .m32_dout(m32_dout),
+      .fr32_me(fr32_me),
+      .fr32_addr(fr32_addr),
+      .fr32_rdata(fr32_rdata),
+      .mr32_me(mr32_me),
+      .mr32_cken(mr32_cken),
+      .mr32_addr(mr32_addr),
+      .mr32_dout(mr32_dout)
   );
 
   wm_gls_efuse u_efuse (
@@ -430,6 +453,8 @@ module tb_gls;
       check_known("m32_me", m32_me);
       check_known("m32_cken", m32_cken);
       check_known("m32_we", m32_we);
+      check_known("mr32_me", mr32_me);
+      check_known("mr32_cken", mr32_cken);
     end
   endtask
 
@@ -476,6 +501,8 @@ module tb_gls;
       report_unknown("f32_rdata", f32_rdata);
       report_unknown("m32_addr", m32_addr);
       report_unknown("m32_din", m32_din);
+      report_unknown("fr32_rdata", fr32_rdata);
+      report_unknown("mr32_addr", mr32_addr);
     end
   endtask
 
@@ -771,6 +798,9 @@ module tb_gls;
     f32_we = {N32{1'b0}};
     f32_addr = {N32 * 8{1'b0}};
     f32_wdata = {N32 * 32{1'b0}};
+    fr32_me = 1'b0;
+    fr32_addr = 11'd0;
+    mr32_dout = 32'd0;
     $display("[%0t] gls: %0s default netlist, every state starts at X", $time, LEAN ? "lean" : "full");
 
     // Hold the resets with both clocks running, then check the reset values
@@ -790,8 +820,14 @@ module tb_gls;
     check_value("efuse_rd in reset", efuse_rd, 0);
     check_value("efuse_pgm in reset", efuse_pgm, 0);
     check_value("repair valids in reset", |{m72_rr_valid, m72_cr_valid, m128_rr_valid, m128_cr_valid}, 0);
-    check_value("macro enables in reset", |{m72_me, m128_re, m128_we, m32_me}, 0);
+    check_value("macro enables in reset", |{m72_me, m128_re, m128_we, m32_me, mr32_me}, 0);
+    check_value("R32 outputs in reset", |{fr32_rdata, mr32_me, mr32_cken, mr32_addr}, 0);
     monitor_on = 1'b1;
+
+    // Drive the unused R32 inputs to ones, which the default builds must ignore
+    fr32_me = 1'b1;
+    fr32_addr = 11'h7FF;
+    mr32_dout = 32'hFFFF_FFFF;
 
     // Release the tck side, then the core at a falling clk edge
     @(negedge tck);
@@ -869,6 +905,7 @@ module tb_gls;
     reg_access("DIAG_HEAD VALID after the pop", 1'b0, REG_DIAG_HEAD3, 32'd0, 32'h8000_0000, 32'd0, 1'b0);
     reg_flush;
     check_value("SRAM requests with unknown controls", u_sram.unknown_requests, 0);
+    check_value("R32 outputs after the runs", |{fr32_rdata, mr32_me, mr32_cken, mr32_addr}, 0);
 
     // Result
     @(negedge clk);
