@@ -2,10 +2,10 @@
 wisent-mbist interface specification
 =====================================
 
-wisent-mbist tests and repairs up to 64 SRAM macros that sit outside the block.
-The macros are grouped into clusters of one shape each. Every cluster has its own
-March controller, its own broadcast spine and collars, and its own IEEE 1500
-wrapper. Software reaches the block through APB4 or through the register-access
+wisent-mbist tests up to 64 SRAM and ROM macros that sit outside the block, and
+repairs the SRAMs that carry spares. The macros are grouped into clusters of one
+shape each. Every cluster has its own March controller, its own broadcast spine
+and collars, and its own IEEE 1500 wrapper. Software reaches the block through APB4 or through the register-access
 data register of any wrapper, and a tester reaches it through the IEEE 1149.1 TAP
 or through each cluster's wrapper serial port (WSP).
 
@@ -48,12 +48,19 @@ module. Cluster ``c`` occupies field ``c`` of each vector.
    * - ``IDCODE``
      - 32
      - value of the TAP IDCODE register
+   * - ``ROM_SIGNATURE``
+     - 32 x 64
+     - expected signature of each memory, field ``k`` (bits ``32k+31:32k``)
+       for global memory ``k``, used only by R32 memories, default 0
 
 Memories carry a global index in cluster order: cluster 0's memories come first,
 in their order inside the cluster. The global index is 6 bits wide and is the
-index used by weights, results, selection masks and fuse records. Every shape
-must have at least one memory in a build, because the top's port groups are sized
-by the memory count of each shape.
+index used by weights, results, selection masks, fuse records and
+``ROM_SIGNATURE``. A build must have at least one memory of each SRAM shape (S72,
+T128 and S32), because the top sizes those port groups by their memory counts.
+A build can have no ROM. The R32 port group is sized by ``max(NR32, 1)``, so a
+build without a ROM keeps one unused field of it, whose outputs are 0 and whose
+inputs are ignored.
 
 .. list-table:: Shipped builds
    :header-rows: 1
@@ -66,8 +73,13 @@ by the memory count of each shape.
      - memory ``i`` of a 16-memory cluster has ``i/4 + 1`` stages, memory ``i``
        of an 8-memory cluster has ``i/2 + 1`` stages
    * - reduced
-     - 0: S72 x 1, 1: T128 x 1, 2: S32 x 1
-     - 2, 4 and 1 stages
+     - 0: S72 x 1, 1: T128 x 1, 2: S32 x 1, 3: R32 x 1
+     - 2, 4, 1 and 3 stages
+
+The default build holds no ROM. The ROM of the reduced build is global memory 3,
+and the build's parameter files set field 3 of ``ROM_SIGNATURE`` to the signature
+of the testbench's ROM image. For your own ROM you compute the field from the
+ROM's contents (`ROM collar and signature`_).
 
 Memory shapes
 =============
@@ -126,9 +138,8 @@ Memory shapes
      - 0
      - none
 
-Shape R32 is a ROM. Its controller and collar exist, but the cluster and the
-tops do not yet connect an R32 cluster, so ``CL_SHAPE`` must not use code 3 in
-this version.
+Shape R32 is a ROM. It has no write port and no spares, and its controller runs
+only the ROM read algorithm, which compresses every word into a signature.
 
 The macros have a synchronous port: inputs are sampled at the rising edge of
 ``clk``, and read data is valid during the following cycle. A macro's read data
@@ -165,7 +176,8 @@ count from the platform macro of the same port type and depth class.
 
 The sum over 48 macros is 141,620 um2, so the area target is 7,081 um2. It is
 judged on the flattened netlist of the complete Full default build, at the slow
-corner with the platform's RVT cells.
+corner with the platform's RVT cells. The default build holds no ROM, so the R32
+shape takes no part in the target.
 
 Scramble tables
 ---------------
@@ -432,8 +444,9 @@ Per-memory port groups
 ----------------------
 
 Every shape has one port group, packed over the memories of that shape in
-global index order. ``N72``, ``N128`` and ``N32`` are the memory counts per shape.
-Field ``k`` of a port of width ``N*w`` belongs to the shape's ``k``-th memory.
+global index order. ``N72``, ``N128``, ``N32`` and ``NR32`` are the memory counts
+per shape, and the R32 group has ``max(NR32, 1)`` fields. Field ``k`` of a port
+of width ``N*w`` belongs to the shape's ``k``-th memory.
 Functional ports (prefix ``f``) face the memory's user, macro ports (prefix
 ``m``) face the macro. Every port is in the ``clk`` domain.
 
@@ -564,6 +577,42 @@ Functional ports (prefix ``f``) face the memory's user, macro ports (prefix
      - in
      - 32
      - macro read data
+
+.. list-table:: R32 (2048 x 32 ROM, no spares)
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width per memory
+     - description
+   * - ``fr32_me``
+     - in
+     - 1
+     - functional read enable
+   * - ``fr32_addr``
+     - in
+     - 11
+     - functional address
+   * - ``fr32_rdata``
+     - out
+     - 32
+     - functional read data, safe value 0
+   * - ``mr32_me``, ``mr32_cken``
+     - out
+     - 1
+     - macro enable and enable of the macro's clock gate
+   * - ``mr32_addr``
+     - out
+     - 11
+     - macro address
+   * - ``mr32_dout``
+     - in
+     - 32
+     - macro read data
+
+A ROM port has no write enable, no write data and no repair ports. In a build
+without a ROM the one field of the R32 group drives 0 on ``fr32_rdata``,
+``mr32_me``, ``mr32_cken`` and ``mr32_addr`` and ignores its inputs.
 
 Outside test the collar passes every functional request to the macro port in
 the same cycle and returns read data combinationally. ``m*_cken`` equals the
@@ -796,9 +845,11 @@ for the abort and the start refusal.
 Wrapper boundary register
 -------------------------
 
-Each memory port has one two-bit transfer cell. S72 and S32 memories have one
-port, T128 memories two (read port first, then write port). Cell ``k`` has a main
-bit, a preparation bit and an update bit. The segment is a vector ``seg`` whose
+Each memory port has one two-bit transfer cell. S72, S32 and R32 memories have
+one port, T128 memories two (read port first, then write port). The cells follow
+the cluster's memory order, so on an R32 cluster cell ``k`` belongs to the
+cluster's memory ``k`` and drives its ``mr32_me`` and ``mr32_cken``. Cell ``k``
+has a main bit, a preparation bit and an update bit. The segment is a vector ``seg`` whose
 bit 0 is next to WSO. ``seg[2k]`` is the main bit and ``seg[2k+1]`` the
 preparation bit of cell ``k``, for ``P`` cells. On S72 clusters the 77-bit INTEST
 register follows at ``seg[2P]`` upwards.
@@ -832,10 +883,10 @@ breaks the Update-Transfer-Update sequence, whose whole purpose is to toggle the
 enable while the memory clock runs.
 
 Under WS_CLAMP the macro port carries the clamped enables, a write enable of 0
-on single-port shapes, and the collar's held test address and data. These are
-the address and class values of the last READ or WRITE that reached the collar's
-spine stage. The register that holds them is shared by the collars of the cluster
-with the same stage count, so a batch on one of them also changes them for the
+on single-port SRAM shapes, and the collar's held test address and data (address
+alone on R32). These are the address and class values of the last READ or WRITE
+that reached the collar's spine stage. The register that holds them is shared by
+the collars of the cluster with the same stage count, so a batch on one of them also changes them for the
 others. They are not reset, so they are undefined until such an op has passed.
 On T128 the write-port cell clamps ``m128_we`` and ``m128_wcken`` together, so a
 clamp with the write cell at 1 writes the held test data to the held test address.
@@ -1154,7 +1205,7 @@ Controller ``c`` (cluster ``c``) has its registers at ``0x100 + 0x40*c``.
      - READOUT_DATA
      - RO
      - 0
-     - fail bits of the last readout window
+     - fail bits of the last readout window, MISR bits on a ROM collar
    * - +0x24
      - CTRL_STATUS
      - RO
@@ -1240,10 +1291,11 @@ Memory results and status
        abort or stop before admission)
    * - 1
      - PASS
-     - every read of the completed run matched
+     - every read of the completed run matched, or on a ROM the signature
+       check matched
    * - 2
      - FAIL
-     - at least one read failed
+     - at least one read failed, or on a ROM the signature check failed
    * - 3
      - REPAIRED
      - failed, repaired, and the verify rerun passed
@@ -1308,7 +1360,8 @@ element 23.
 CFG.ALGO selects the program. Values 0 to 4 are the built-in algorithms below,
 and ``32 + k`` starts at program store element ``k`` (0 to 23). ROM read is the
 only valid value on an R32 controller and is invalid on the other shapes. Other
-values are invalid and a start with them is refused. The element index reported
+values are invalid and a start with them is refused. An R32 controller also needs
+CFG.ORDER and CFG.BACKGROUND at 0 (`ROM runs`_). The element index reported
 in the diagnosis FIFO and in STOP_AT counts from 0 at the program's first
 element, pause elements included.
 
@@ -1343,7 +1396,9 @@ element, pause elements included.
      - 2
 
 Every ⇕ element of the usual notation runs ascending. The pause elements of
-March SS-R have COUNT 0 and so take their length from the PAUSE register.
+March SS-R have COUNT 0 and so take their length from the PAUSE register. The
+reads of ROM read compare nothing. The ROM collar compresses them into its
+signature, and the controller checks the signature after the last element.
 
 Address orders and backgrounds
 ------------------------------
@@ -1445,12 +1500,17 @@ the logical address and the class values X and Y.
    * - 2
      - RELEASE_ALL, every collar leaves the batch
      - 
-   * - 3 to 7
+   * - 3
+     - SIGCHECK, every enabled ROM collar returns its signature check, SRAM
+       collars ignore it
+     - 
+   * - 4 to 7
      - reserved, no effect
      - 
 
-Commands precede the first read or write of a batch and follow its last, and
-they come before the test-time window opens.
+The ENABLE commands precede the first read or write of a batch and come before
+the test-time window opens. An R32 controller sends one SIGCHECK in the cycle
+after its last read, and RELEASE_ALL follows the drain.
 
 Collar latencies
 ----------------
@@ -1478,7 +1538,65 @@ The compare result is ``|((dout ^ expected) & iosel)``. The expected word is
 loaded by each READ and held otherwise, and ``iosel`` is all ones during a run.
 Every collar delays its result by ``L - S`` cycles, so every fail of a cluster
 returns ``L + 3`` cycles after issue, and the controller names it from a copy of
-its counters that runs ``L + 3`` cycles behind issue.
+its counters that runs ``L + 3`` cycles behind issue. A ROM collar's read takes
+the same path without a compare (`ROM collar and signature`_), and a SIGCHECK
+issued in cycle ``t`` returns its result in the slot of a read issued in cycle
+``t``.
+
+ROM collar and signature
+------------------------
+
+Each R32 memory has a ROM collar. It has the test multiplexer on the read port
+and the output hold of `Collar isolation`_, and in place of the compare a 32-bit
+multiple-input signature register (MISR) with the polynomial
+``x^32 + x^22 + x^2 + x + 1`` in internal-XOR form. The MISR takes the data of
+every test read in the cycle in which an SRAM collar would compare it (cycle
+``t + S + 1`` of `Collar latencies`_), with bit ``i`` of ``mr32_dout`` entering
+bit ``i``:
+
+``misr <= {misr[30:0], 1'b0} ^ (misr[31] ? 32'h0040_0007 : 32'h0) ^ mr32_dout``
+
+The ENABLE command that names the collar clears the MISR to 0. Apart from test
+reads nothing else changes it, so it keeps its value through idle ops,
+RELEASE_ALL and later runs until the collar's next ENABLE. It has no reset. It
+is undefined from power-up until the collar's first ENABLE, and ``rst_n`` leaves
+it unchanged. A read that
+a wrapper hold drops (`Wrapper boundary register`_) does not reach the macro and
+does not update it.
+
+The expected signature of global memory ``k`` is field ``k`` of
+``ROM_SIGNATURE``. It is the MISR after the 4,096 reads of ROM read, starting
+from 0. You can compute it from a hex image of the ROM (2,048 words of 8 hex
+digits, address 0 first) with ``scripts/rom_signature.py IMAGE``, which prints
+the value in hex using the reference model's MISR.
+
+The collar's fail line carries the following, per slot of `Collar latencies`_:
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - fail line
+   * - a test read
+     - 0, a ROM read never fails on its own
+   * - a SIGCHECK
+     - 1 when the MISR differs from the memory's expected signature, 0 when
+       it matches
+   * - any other cycle
+     - OR of the MISR bits that ``iosel`` selects
+
+The controller samples the last kind only in a readout sweep, where the one-hot
+``iosel`` of window 0 puts MISR bit ``j`` into bit ``j`` of READOUT_DATA. The
+collar takes ``iosel`` bits 31 to 0 only, so windows 1 to 3 read 0.
+
+Outside test the collar passes ``fr32_me`` and ``fr32_addr`` to the macro in the
+same cycle, ``mr32_cken`` equal to ``mr32_me``, and returns ``mr32_dout`` on
+``fr32_rdata``. Isolation starts in two steps and ends in one, as on the SRAM
+collars. ``fr32_rdata`` carries a word of the ROM only in the cycle after a read
+that the macro accepted, the read accepted at the isolating edge included. In
+every other cycle outside the output hold it shows whatever the macro's read data
+output holds, so after isolation ends it shows the word of the last test read
+until the first functional read returns.
 
 Runs
 ====
@@ -1501,11 +1619,11 @@ its turn. Batches therefore depend on timing only when several controllers
 compete for a budget that cannot hold all their memories. A controller whose batch is empty and whose next
 memory does not fit waits for other batches to end.
 
-A batch runs as follows: ENABLE commands for its collars, the algorithm, a
-drain of ``L + 3`` cycles, RELEASE_ALL, the result update, the repair phase of
-its failing memories when CFG.REPAIR is set (`Repair phase`_), then the release
-of the batch's weight. When a controller has no memory left, it sets
-STATUS.DONE[c] and IRQ_STATUS.DONE[c] and goes idle. A controller of a built
+A batch runs as follows: ENABLE commands for its collars, the algorithm (with
+SIGCHECK after it on an R32 controller), a drain of ``L + 3`` cycles,
+RELEASE_ALL, the result update, the repair phase of its failing memories when
+CFG.REPAIR is set (`Repair phase`_), then the release of the batch's weight.
+When a controller has no memory left, it sets STATUS.DONE[c] and IRQ_STATUS.DONE[c] and goes idle. A controller of a built
 cluster with no selected memory therefore sets DONE a few cycles after the start. A run is active while any
 controller is busy. The test-time window of a batch runs from its first read or
 write to its done.
@@ -1524,7 +1642,9 @@ A start is refused, with RUN_ERR set and PSLVERR (or ERROR), when:
    * - 3
      - fuse programming is in progress
    * - 4
-     - CFG.ALGO is invalid for a controller with a selected memory
+     - CFG.ALGO is invalid for a controller with a selected memory, or an R32
+       controller with a selected memory has CFG.ORDER or CFG.BACKGROUND other
+       than 0
    * - 5
      - a selected memory's cluster is held by its wrapper
 
@@ -1558,7 +1678,10 @@ before it takes effect at the collars (`Wrapper`_).
 
 An abort drops no op but follows the same rule, so a batch ends PASS only when no
 stop arrived while an op was still ahead of a collar. STATUS.ABORTED,
-IRQ_STATUS.ABORT and, for a hold, WRAPPER_ABORT are set in both cases.
+IRQ_STATUS.ABORT and, for a hold, WRAPPER_ABORT are set in both cases. On an
+R32 controller the SIGCHECK is the last op, so ``t`` is the cycle in which it is
+in the issue register, and a batch that ends early ends without a check
+(`ROM runs`_).
 
 Test time
 ---------
@@ -1567,14 +1690,16 @@ An algorithm of ``k`` ops per address over ``W`` words completes its batch in at
 most ``k*W + 8*(E + 1)`` cycles, where ``E`` is the number of normal elements.
 The start and the final drain count as transitions. Pause durations are excluded.
 The engine issues one op per cycle, fetches the next element while the current
-one runs, and spends at most two idle cycles per element transition.
+one runs, and spends at most two idle cycles per element transition. For ROM read
+(``k`` = 2, ``W`` = 2048, ``E`` = 2) the bound is 4,120 cycles, the SIGCHECK
+counting in the final transition.
 
 Diagnosis
 ---------
 
 A failing cycle is a cycle in which the returning fail bits of the batch's
-collars, for a read, are not all zero. Failing cycles are numbered from 1 in each
-batch. The failing cycle numbered N (DIAG_START) and every later one write a FIFO
+collars, for a read or a SIGCHECK, are not all zero. Failing cycles are
+numbered from 1 in each batch. The failing cycle numbered N (DIAG_START) and every later one write a FIFO
 entry of element, op, address and failing-collar bitmap, while the FIFO (4
 entries) has room.
 
@@ -1599,6 +1724,59 @@ cycles, and collects the chosen collar's compare results into READOUT_DATA
 until the sweep is done. The readout is meaningful only when STOP_AT names a
 read. You end the stop by writing RUN_CTRL.ABORT for the controller, after which
 its memories end FAIL or ABORTED as for any abort.
+
+ROM runs
+--------
+
+A run on an R32 controller needs CFG.ALGO 4 (ROM read), CFG.ORDER 0 and
+CFG.BACKGROUND 0. While the controller has a selected memory, a start with any
+other value of these fields is refused with RUN_ERR 4. This covers the other
+built-in algorithms, user programs, every background and every order, ORDER 3
+included, although it acts as fast-row on the other shapes. A start with ALGO 4
+on an S72, T128 or S32 controller with a selected memory is refused in the same
+way. PAUSE and PAUSE_SHIFT have no effect on ROM read, and CFG.REPAIR reads 0
+(`Repair`_).
+
+ROM read runs in fast-row order, so count ``n`` reads address
+``{n[7:0], n[10:8]}``. The up element reads ``0x000``, ``0x008``, ... ``0x7F8``,
+``0x001``, ... ``0x7FF``, and the down element reads the same addresses in
+reverse order, ending at ``0x000``. Each ROM collar of the batch clears its MISR
+at its ENABLE and takes the 4,096 reads. In the cycle after the last read the
+controller issues SIGCHECK, and each ROM collar returns its check in a read's
+slot. A failing check is a failing cycle (`Diagnosis`_). It counts against
+DIAG_START and, when logged, writes one FIFO entry naming the check as element 2
+(one past the last element), op 0, address 0, with the bitmap of the collars
+whose check failed. A ROM whose check fails ends FAIL and one whose check matches
+ends PASS, as an SRAM does after its reads.
+
+An abort or a wrapper hold that the controller sees up to cycle ``t + L - 1``,
+``t`` being the cycle in which the SIGCHECK is in the issue register, ends the
+batch early (`Scheduler and run control`_). A stop before the SIGCHECK's issue
+keeps it from being issued. A later one lets it run, but the controller drops its
+result, which is then neither logged nor counted, so the ROMs of the batch end
+ABORTED. This is done because a hold drops every read that has not yet reached a
+collar, so the MISR can miss the last reads and a good ROM would otherwise end
+FAIL. The plan of record did not cover this case. From ``t + L`` on the check
+counts, and the ROMs end PASS or FAIL. A failing check whose FIFO entry fills the
+FIFO under STOP_ON_FAIL also counts, and the batch then ends as any stop-on-fail
+stop does.
+
+Diagnosis of a ROM uses STOP_AT and the readout. STOP_AT names a read of ROM
+read by ELEMENT (0 or 1), OP 0 and its logical ADDRESS. The engine stops after
+that read and issues no SIGCHECK, and once DIAG_STATUS.STOPPED is set a readout
+of window 0 of a ROM collar returns its MISR after the named read, the partial
+signature. The final signature is read with STOP_AT on element 1, op 0, address
+0, the last read of the down element. A STOP_AT that names no read of ROM read
+(ELEMENT 2 or more, or OP other than 0) never matches, and the run ends as
+without it, check and result included. You end a stop with RUN_CTRL.ABORT, and
+the ROMs of the batch then end ABORTED.
+
+You find the first read that returned a wrong word by reruns. Compare the
+partial signature after a read with the one the reference model gives for the
+expected image. The MISR is linear, so once a read has returned a wrong word the
+partial signatures of that read and of every later read differ from the
+reference unless several errors cancel. A binary search over the 4,096 reads
+therefore finds the first wrong read, and with it the address, in 12 runs.
 
 Interrupts
 ----------
@@ -2183,7 +2361,7 @@ Lean variant
 
 ``wm_mbist_lean`` is the variant for memories that are tested but not repaired.
 It has the TAP, one WSP per cluster, the controllers, scheduler, diagnosis and
-collars of the Full variant, and no APB, fail CAM, redundancy analysis, repair
+collars of the Full variant, ROM collars and ROM read included, and no APB, fail CAM, redundancy analysis, repair
 chain, fuse controller, repair ports or eFuse port. Its IDCODE is
 ``32'h1574_E001`` and BUILD.FULL reads 0. Software reaches its registers through
 WDR_REG only. The registers FUSE_CTRL, FUSE_STATUS, REPAIR_SEL, REPAIR_DATA0,
@@ -2196,11 +2374,11 @@ memories before the first functional access after the reset, and a run start
 before REPAIR_READY is refused with RUN_ERR 2. Full needs no such wait, because
 its ``func_rst_n`` and REPAIR_READY wait for the power-on load. STATUS.FUSE_BUSY reads 0, and IRQ_STATUS.UNREPAIRABLE, FUSE_DONE and
 FUSE_ERR are never set. Its ports are those of the Full top less the APB, eFuse and repair
-ports.
+ports, so it keeps the R32 port group and the ``ROM_SIGNATURE`` parameter.
 
 Lean is shipped in the two builds of the Full variant (`Build parameters`_). Its
 default build keeps the four clusters of the Full default, so the areas of the two
 variants differ only by the logic that Lean omits. The spare rows and columns of
 its S72 and T128 memories are left unused. A product whose memories have no spares
 sets its own cluster list through the same parameters. The reduced build has one
-memory per shape, as in Full.
+memory of each of the four shapes, the ROM included, as in Full.
