@@ -5,8 +5,9 @@ Test plan
 The block is verified at the top level against one transaction-level reference
 model. The model and the top-level tests are written from the interface
 specification alone. Where the design and the specification disagree, the
-specification decides which of the two is fixed. The March controller and the
-repair analysis have unit testbenches of their own.
+specification decides which of the two is fixed. The March controller, the
+repair analysis, the repair chain, the ROM collar and the testbench's ROM model
+have unit testbenches of their own.
 
 Environment
 ===========
@@ -33,14 +34,22 @@ Environment
        pulse cut short by ``rst_n`` that blows its bit or not, a blow-once
        check and a check of the bit address around every pulse. A ROM model
        reads its image from a hex file and takes cell, I/O, word line and
-       decoder faults. Compiled with ``WM_LEAN`` it holds the Lean top instead,
-       with the SRAM repair inputs tied off and no APB or eFuse model.
+       decoder faults. The reduced builds place one ROM model
+       (``g_r32[0].u_mem``) on memory 3, loaded from
+       ``dv/tests/cases/rom_image.hex``. Compiled with ``WM_LEAN`` it holds the
+       Lean top instead, with the SRAM repair inputs tied off and no APB or
+       eFuse model.
    * - bound checkers
      - ``dv/sva``
      - handshake, FIFO, arbiter and isolation assertions bound into the design
    * - unit testbench
      - ``dv/unit/march``
      - the controller's op stream checked against the model cycle by cycle
+   * - unit testbench
+     - ``dv/unit/collar_r32``
+     - the ROM collar alone: functional reads, two-step isolation, the MISR
+       against a MISR of the bench's own, the signature check in its slot,
+       the readout of the MISR bits and the wrapper holds
    * - unit testbench
      - ``dv/unit/rom_model``
      - the testbench's ROM model read through its port and checked against the
@@ -76,6 +85,12 @@ Invariants
    * - a memory reported PASS holds no injected fault that the model says the
        run detects
      - result check after every BIST scenario
+   * - a ROM that completes its batch ends FAIL exactly when the model's
+       signature of its faulty image differs from the expected one, and PASS
+       otherwise
+     - result check after every ROM test, and the bound assertion in
+       ``wm_ctrl`` that an R32 batch ending early without a fill stop fails no
+       memory
    * - the summed weight of memories under test never exceeds BUDGET
      - port checker on ``test_active`` in the scheduler tests, and a bound
        assertion in the scheduler
@@ -182,16 +197,26 @@ Cover points
        power-on load time from a blank array and with records, the power-on
        load without isolation and under a wrapper hold, a record torn right
        after its MASK bits followed by a second insertion
+   * - ROM
+     - a ROM run ending PASS, a ROM ending FAIL by its signature check for each
+       fault class, every refused start on the R32 controller and ROM read on
+       each SRAM controller, STOP_AT on a ROM read, the readout of the MISR
+       bits, STOP_AT naming no read, a ROM batch beside SRAM batches under a
+       budget, an abort and each wrapper hold on the ROM cluster in mid-run and
+       across the last read, the SIGCHECK and the drain, each reset in mid-run
+       on the ROM cluster, and isolation entry with a functional read accepted
+       at the isolating edge
    * - Lean variant
      - IDCODE and BUILD, the Full-only registers answering as unmapped,
        CFG.REPAIR, REPAIR_READY and ``func_rst_n`` after reset, built-in and
        user programs, stop-on-fail and readout, SECDED INTEST, the wrapper modes
        and OpenOCD over the TAP and the WSPs, each reset alone during a run with
-       an access right after it, isolation entry and exit, and wrapper holds
-       across ``rst_n``
+       an access right after it, isolation entry and exit, wrapper holds
+       across ``rst_n``, and ROM read with its refusals
    * - targets
-     - test time on every shape, repair time of every repair script, power-on
-       load time, detection of the strongest algorithm per shape
+     - test time on every shape, ROM read included, repair time of every repair
+       script, power-on load time, detection of the strongest algorithm per
+       shape
 
 Targets
 =======
@@ -203,8 +228,9 @@ Targets
      - figure
      - measured by
    * - test time
-     - ``k*W + 8*(E+1)`` cycles per batch on every shape
-     - ``make test`` (``bist_test_time_a0`` to ``bist_test_time_a3`` print each figure)
+     - ``k*W + 8*(E+1)`` cycles per batch on every shape, 4,120 for ROM read
+     - ``make test`` (``bist_test_time_a0`` to ``bist_test_time_a3`` and
+       ``rom_test_time`` print each figure)
    * - repair time
      - ``S*(k*W + 8*(E+1) + P) + 6*(2*L + 8) + 256`` cycles per repaired memory
      - ``make test``, from the memory's second ``test_active`` window of a run
@@ -273,7 +299,8 @@ measure.
        ``iso_entry_intest``, ``iso_entry_fuse``, ``iso_intest_exit``,
        ``lean_iso_entry_run``, ``lean_iso_entry_safe``,
        ``lean_iso_entry_clamp``, ``lean_iso_entry_intest``,
-       ``lean_iso_intest_exit``
+       ``lean_iso_intest_exit``, ``rom_iso_func_reads``,
+       ``lean_rom_iso_func_reads``
    * - diagnosis FIFO, stop-on-fail, start at N, bit-level readout
      - ``bist_stop_on_fail``, ``bist_overflow``, ``bist_stop_in_flight``,
        ``bist_readout_s72``, ``bist_readout_t128``, ``lean_stop_on_fail_wsp``,
@@ -301,7 +328,8 @@ measure.
        ``fuse_bad_index``, ``fuse_two_insertions_reboot``
    * - scheduler, power weights and budget, run control, status, interrupts
      - ``sched_random``, ``bist_default_batches``, ``bist_default_notrun``,
-       ``bist_abort``, ``bist_abort_queued``, ``reg_run``, ``reg_collide``
+       ``bist_abort``, ``bist_abort_queued``, ``reg_run``, ``reg_collide``,
+       ``rom_budget``, ``rom_iso_abort``
    * - APB4 slave
      - ``reg_apb``, ``reg_walk_apb``, ``reg_walk_default``,
        ``error_read_data_apb``, ``absent_controller_apb``
@@ -324,7 +352,9 @@ measure.
        ``fuse_torn_reset``, ``fuse_cut_pulse``, ``fuse_torn_mask_reboot``,
        ``lean_reset``, ``hold_reset_safe``, ``hold_reset_clamp``,
        ``hold_reset_intest``, ``lean_hold_reset_safe``,
-       ``lean_hold_reset_clamp``, ``lean_hold_reset_intest``
+       ``lean_hold_reset_clamp``, ``lean_hold_reset_intest``,
+       ``rom_iso_reset_rst``, ``rom_iso_reset_trst``, ``rom_iso_reset_wrstn``
+       and their ``lean_`` twins
    * - corner case: a faulty spare row
      - ``repair_bad_spare_row``, ``repair_second_row``
    * - corner case: a fail CAM overflow mid-element
@@ -338,7 +368,8 @@ measure.
    * - corner case: same-address read and write on a two-port memory
      - ``func_t128_rw``
    * - test-time target
-     - ``bist_test_time_a0`` to ``bist_test_time_a3``, ``bist_default_all``
+     - ``bist_test_time_a0`` to ``bist_test_time_a3``, ``bist_default_all``,
+       ``rom_test_time``
    * - detection target
      - ``model_detect``
    * - BIRA target
@@ -347,7 +378,16 @@ measure.
      - ``fuse_two_insertions_reboot``, ``fuse_torn_mask_reboot``
    * - ROM test with a MISR signature
      - ``rom_model_selftest``, ``rom_cases_fresh``, ``rom_model_unit``,
-       ``model_detect``
+       ``collar_r32_unit``, ``model_detect``, ``rom_pass``, ``lean_rom_pass``,
+       ``rom_fault_cell``, ``rom_fault_io``, ``rom_fault_wordline``,
+       ``rom_fault_decmap``, ``rom_fault_decand``, ``rom_fault_decor``,
+       ``rom_fault_decnone``, ``rom_signature_readout``, ``rom_bisect``,
+       ``rom_stop_none``, ``rom_refused``, ``lean_rom_refused``
+   * - ROM BIST beside the SRAMs: isolation, resets, aborts and wrapper holds
+     - ``rom_iso_func_reads``, ``rom_iso_abort``, ``rom_iso_reset_rst``,
+       ``rom_iso_reset_trst``, ``rom_iso_reset_wrstn``, ``rom_iso_hold_safe``,
+       ``rom_iso_hold_clamp``, ``rom_iso_hold_intest``, ``rom_hold_sweep_end``
+       and their ``lean_`` twins
    * - behavioral SRAM models and the reference model
      - ``sram_vectors``, ``model_selftest``, ``cases_fresh``,
        ``repair_cases_fresh``, ``cover_cases_fresh``, ``regs_header``,
@@ -396,6 +436,13 @@ Scenario and script files are in ``dv/tests/cases``.
        ``dv/model/rom.py`` writes now
    * - ``rom_model_unit``
      - the testbench's ROM model against the reference model
+   * - ``collar_r32_unit``
+     - the ROM collar alone: functional reads outside test, the read accepted
+       at the isolating edge, 0 from the second isolated cycle, the MISR of a
+       batch against the bench's own MISR, a matching and a mismatching
+       signature check, the MISR cleared by its ENABLE and kept through idle
+       ops, the readout of the MISR bits, and the macro port under WS_SAFE,
+       WS_CLAMP and WS_INTEST
 
 .. list-table:: Test access
    :header-rows: 1
@@ -460,8 +507,9 @@ Scenario and script files are in ``dv/tests/cases``.
        first and last program store elements as valid starts
    * - ``absent_controller_apb``, ``absent_controller_tap``,
        ``absent_controller_wsp``
-     - the register block of the controller that the reduced build lacks,
-       through each path (`Specification corner cases`_)
+     - the register block of an absent controller through each path
+       (`Specification corner cases`_), which needs a build of fewer than
+       four clusters (`Not yet covered`_)
    * - ``error_read_data_apb``, ``error_read_data_tap``
      - read data that comes with an error response (`Specification corner
        cases`_)
@@ -498,8 +546,9 @@ Scenario and script files are in ``dv/tests/cases``.
    * - test
      - what it runs and checks
    * - ``bist_algo0``, ``bist_algo1``, ``bist_algo2``, ``bist_algo3``
-     - one built-in algorithm on all three shapes with faults
-       (``scn_algoN.txt``), results and diagnosis against the model
+     - one built-in algorithm on the three SRAM shapes with faults
+       (``scn_algoN.txt``), results and diagnosis against the model, the ROM
+       left unselected and NOT_RUN
    * - ``bist_algo1_tap``, ``bist_algo0_wsp``
      - the same scenarios with every register access through the TAP or a WSP
    * - ``bist_retention``
@@ -535,7 +584,7 @@ Scenario and script files are in ``dv/tests/cases``.
      - random weights and budgets on the default build, the summed weight under
        test never above BUDGET
    * - ``cov_sweep_a0`` to ``cov_sweep_a3``, ``cov_sweep_a33``
-     - every algorithm under every order and background on every shape
+     - every algorithm under every order and background on every SRAM shape
    * - ``func_traffic``, ``func_traffic_default``, ``func_t128_rw``,
        ``func_secded``
      - functional writes and reads on every memory, the T128 same-address read
@@ -567,6 +616,58 @@ Scenario and script files are in ``dv/tests/cases``.
      - the hold on two clusters kept across ``rst_n``, the first read after
        the reset dropped on the held memories and taken on the free one,
        starts refused with RUN_ERR 2 during the power-on load and 5 after it
+
+.. list-table:: ROM (`ROM test`_)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it runs and checks
+   * - ``rom_pass``
+     - ROM read on the good image ends PASS in one run
+   * - ``rom_test_time``
+     - the test time of ROM read against its bound of 4,120 cycles, printed
+   * - ``rom_fault_cell``, ``rom_fault_io``, ``rom_fault_wordline``,
+       ``rom_fault_decmap``, ``rom_fault_decand``, ``rom_fault_decor``,
+       ``rom_fault_decnone``
+     - one fault of each class that the model says changes the signature ends
+       FAIL with one FIFO entry naming the check (element 2, op 0, address 0,
+       collar 0)
+   * - ``rom_signature_readout``
+     - STOP_AT on the last read of the down element and the readout of
+       window 0 against the model's signature
+   * - ``rom_bisect``
+     - a faulty ROM searched by reruns with STOP_AT and readouts of the partial
+       signature against the model's, ending at the model's first changed read
+   * - ``rom_stop_none``
+     - STOP_AT naming no read of ROM read, and the run ending as without it
+   * - ``rom_refused``
+     - starts refused with RUN_ERR 4 for every other algorithm, a user program,
+       every background and every order on the R32 controller, and for ROM
+       read on each SRAM controller, each starting nothing, and accepted starts
+       beside them
+   * - ``rom_budget``
+     - a ROM batch beside SRAM batches under a budget that admits some of each,
+       the summed weight under test never above BUDGET
+   * - ``rom_iso_func_reads``
+     - functional ROM reads in every cycle before, across and after the
+       isolation of a run, each accepted read returning its image word, the
+       read accepted at the isolating edge included, and 0 from the second
+       isolated cycle (`Isolation tests`_)
+   * - ``rom_iso_abort``
+     - an abort of the ROM controller in mid-run, with the ROM ABORTED and the
+       status and interrupt of an abort
+   * - ``rom_iso_reset_rst``, ``rom_iso_reset_trst``, ``rom_iso_reset_wrstn``
+     - each reset alone in mid-run of the ROM, then a functional ROM read and a
+       run start in the first cycle after the reset ends
+   * - ``rom_iso_hold_safe``, ``rom_iso_hold_clamp``, ``rom_iso_hold_intest``
+     - each wrapper hold on the ROM cluster arriving in mid-run, through the
+       TAP and a WSP, the ROM's macro enables and outputs under the hold and
+       its result after it
+   * - ``rom_hold_sweep_end``
+     - a hold or an abort swept cycle by cycle across the last read, the
+       SIGCHECK and the drain on a faulty and a good ROM (`Holds at the end of
+       a ROM run`_)
 
 .. list-table:: Repair and fuses (scripts ``rep_*.txt`` and ``fuse_*.txt``)
    :header-rows: 1
@@ -667,6 +768,10 @@ Scenario and script files are in ``dv/tests/cases``.
      - the hold tests of the same names with the registers reached through
        the free cluster's WSP, and ``func_rst_n`` released 4 to 6 ``clk``
        edges after ``rst_n``
+   * - ``lean_rom_pass``, ``lean_rom_refused`` and the ``lean_`` twins of the
+       ROM fault, isolation, reset and hold tests
+     - the ROM tests of the same names with the registers reached through
+       WDR_REG
 
 Repair and fuse scripts
 =======================
@@ -812,6 +917,43 @@ fault case.
 
 You can print the signature of any image with ``scripts/rom_signature.py
 IMAGE``, which reads the hex file and uses the reference model's MISR.
+
+At the top level the reduced builds hold the ROM as global memory 3, the only
+memory of cluster 3, with three spine stages (``L`` = 3). The testbench sets
+field 3 of ``ROM_SIGNATURE`` from ``rom_signature.vh``, so the good image ends
+PASS. The fault tests inject one fault of their class through the ROM model's
+tasks, taken from the model's cases, and the model must say that it changes the
+signature. Each must end FAIL with one FIFO entry naming the check. Aliasing
+faults, which ``make detect`` lists, are not used as fail cases. The
+signatures, partial signatures and first changed reads that the tests expect
+all come from ``dv/model/rom.py``.
+
+Holds at the end of a ROM run
+-----------------------------
+
+``rom_hold_sweep_end`` sweeps each wrapper hold and an abort cycle by cycle
+across the last read, the SIGCHECK and the drain of a ROM batch, one run per
+cycle on a faulty and on a good ROM, as ``hold_sweep_end`` does on T128. The
+results allowed follow from the specification's ROM runs, with ``t`` the cycle
+in which the SIGCHECK is in the controller's issue register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stop seen by the controller
+     - faulty ROM
+     - good ROM
+   * - up to ``t + L - 1``
+     - ABORTED
+     - ABORTED
+   * - ``t + L`` or later
+     - FAIL
+     - PASS
+
+A hold reaches the controller two to three cycles after its update edge, so at
+the offsets where it may be seen on either side of ``t + L`` both rows are
+allowed. A good ROM must never end FAIL, which a check of a partial signature
+would give, and a faulty ROM must never end PASS.
 
 Formal proofs
 =============
@@ -1010,14 +1152,16 @@ the next cut, and a last programming and power-on load check the append point.
 
 ``absent_controller_apb``, ``absent_controller_tap``, ``absent_controller_wsp``
 and their Lean forms write distinct settings to every built controller, then
-read, write and read again every word of the block of controller 3. Every
-register must read 0 without an error, writes to CFG, PAUSE, DIAG_START and
-STOP_AT must be accepted and ignored, writes to READOUT_CTRL and the read-only
+read, write and read again every word of each controller block that the build
+lacks. Every register must read 0 without an error, writes to CFG, PAUSE,
+DIAG_START and STOP_AT must be accepted and ignored, writes to READOUT_CTRL and the read-only
 registers and every access to offsets +0x2C to +0x3C (and REPAIR_STATUS in
 Lean) must answer with the error response. The built controllers must keep
 their settings, and the absent controller's bits of IRQ_ENABLE, STATUS and
 IRQ_STATUS must read 0 after a start with nothing selected. CFG.REPAIR of
-every cluster without spares must read 0.
+every cluster without spares must read 0. The reduced builds have four clusters
+since they hold the ROM, so these tests have no absent block to reach there
+(`Not yet covered`_).
 
 ``error_read_data_apb`` reads ID and then each unmapped word of the model's
 register table, and every unmapped read must answer with PSLVERR and
@@ -1057,6 +1201,12 @@ The tests reach the memories' contents through the models' backdoor, which
 holds the first memory of each shape only, so they run on the reduced builds.
 A new shape adds its case to the accessors at the top of
 ``dv/tb/tests_isolation.svh``.
+
+``rom_iso_func_reads`` and its Lean twin apply the same rules to the ROM. They
+drive a functional read of the ROM in every cycle before, across and after the
+isolation of a run, and every accepted read must return its word of
+``rom_image.hex``, the read accepted at the isolating edge included. No cycle
+may show a word of a test read on ``fr32_rdata``.
 
 Coverage
 ========
@@ -1144,9 +1294,16 @@ never a value it then checks.
      - reset kind against the phase: decode, segment read, blowing a record,
        its read-back, the commit bit and its read-back, the clearing access
 
+The ROM units are planned to be judged the same way: the ROM collar
+(``wm_collar_r32.v``) and the R32 lines of the cluster, the core and the
+controller units reported on their own, at least 90% of lines and branches, and
+covergroup bins for the ROM cover points above. The collar's unit bench is not
+among the instrumented unit testbenches, so its figures are to come from the
+top-level ROM tests. None of this has been measured yet.
+
 The tests ``cov_sweep_a0`` to ``cov_sweep_a3`` and ``cov_sweep_a33`` run every
 built-in algorithm and the user program under every address order and
-background on every shape of the reduced build, each as a scenario that ``dv/model/gen_cover.py`` writes with the model's expected
+background on every SRAM shape of the reduced build, each as a scenario that ``dv/model/gen_cover.py`` writes with the model's expected
 batches, diagnosis entries and results (``cover_cases_fresh`` checks that the
 committed files are current). ``tap_pause`` stays in Pause-IR and Pause-DR
 in the middle of an IR and a DR scan and resumes each shift from Exit2, checking
@@ -1207,12 +1364,27 @@ are printed but do not fail the test. Each variant ends with a ``GLS PASS`` or
 value and a time-out (``GLS_TIMEOUT`` seconds, 1,800 by default, or the
 testbench's watchdog of 200,000 ``clk`` cycles) each fail it.
 
+Mutants
+=======
+
+``make mutants`` applies each row of ``dv/mutants/table.tsv``, a one-line bug,
+to a copy of the repository and runs the row's test against it (README,
+``make mutants``). The new lines of the ROM work (``wm_collar_r32.v`` and the
+R32 lines of the cluster, the core and the controller units) are to get their
+share of rows, drawn by ``scripts/draw_mutants.py``, each naming a unit bench
+or a top-level ROM test that must kill it. These rows are planned and have not
+been run.
+
 Not yet covered
 ===============
 
-* The R32 collar, its MISR, the signature check and the ROM diagnosis at the
-  top level. So far the reference model and the testbench's ROM model are
-  checked on their own.
+* A cluster of several ROMs. The reduced builds hold one ROM and no default
+  build holds one, so a check bitmap with several collars, the ENABLE of one
+  ROM collar leaving another's MISR alone and the readout's COLLAR field on a
+  ROM cluster are not checked.
+* The register block of an absent controller. With the ROM cluster the reduced
+  builds have four clusters, as the default builds do, so no shipped build
+  lacks a controller for the ``absent_controller`` tests to reach.
 * Any reset during a REPAIR_SEL read.
 * A wrapper hold during the main pass or between sub-runs, and WS_CLAMP or
   WS_INTEST as the hold.
