@@ -267,8 +267,8 @@ medium where it misses a target or a feature.
        that flop to its own outputs and a bound assertion at every edge.
      - ``iso_entry_run``, ``iso_entry_safe``, ``iso_entry_clamp``,
        ``iso_entry_intest``, ``iso_entry_fuse``, ``iso_intest_exit`` and the
-       ``lean_`` twins; the ROM collar's case is in its unit bench
-       (``collar_r32_unit``) until a build holds a ROM
+       ``lean_`` twins, and for the ROM collar ``rom_iso_func_reads``, its
+       ``lean_`` twin and ``collar_r32_unit``
    * - DR-25
      - Area was judged on the unbuffered netlist while timing was read on the
        buffered one.
