@@ -1,16 +1,16 @@
 # wisent-mbist
 
 wisent-mbist is a memory built-in self-test and repair block in Verilog-2005 for
-up to 64 SRAM macros that sit outside it. Memories of one shape form a cluster,
-and each cluster has its own at-speed March controller, a broadcast spine, a
-thin collar per memory and an IEEE 1500 wrapper. Clusters whose memories carry
+up to 64 SRAM and ROM macros that sit outside it. Memories of one shape form a
+cluster, and each cluster has its own at-speed March controller, a broadcast
+spine, a thin collar per memory and an IEEE 1500 wrapper. Clusters whose memories carry
 spare rows and columns also have a fail CAM, a redundancy analysis (BIRA) engine
 and a serial repair chain, and one fuse controller stores proven repairs in an
 eFuse array and loads them at power-on. An IEEE 1149.1 TAP, one wrapper serial
 port per cluster and an APB4 slave reach one register map. The design is aimed
-at least area at 450 MHz on ASAP7. This README describes version 1.0 with the
-isolation and layout-closure changes made after it (see Release status for its
-misses).
+at least area at 450 MHz on ASAP7. This README describes version 1.1, which
+adds ROM BIST to version 1.0 and its later isolation and layout-closure changes
+(see Release status for its misses and open figures).
 
 The interface is specified in `doc/interface.rst`. The test plan is
 `doc/verification.rst`, and the design review with its cases is
@@ -47,15 +47,23 @@ The interface is specified in `doc/interface.rst`. The test plan is
 
 ## Features
 
-- Three memory shapes: 2048x72 single-port with SECDED 64+8 (Hsiao code) in the
+- Four memory shapes: 2048x72 single-port with SECDED 64+8 (Hsiao code) in the
   collar and two spare rows and two spare columns, 512x128 with one read and one
-  write port and one spare row and two spare columns, and 256x32 single-port
-  without spares.
+  write port and one spare row and two spare columns, 256x32 single-port
+  without spares, and a 2048x32 ROM with one read port.
 - Two variants over one core. `wm_mbist_full` has the TAP, the WSPs, APB, the
   repair logic and the eFuse port. `wm_mbist_lean` has TAP and WSP access,
-  pass/fail and diagnosis, and no APB, repair or eFuse logic. Both ship a default
-  build of four clusters (8 + 8 x 2048x72, 16 x 512x128, 16 x 256x32) and a
-  reduced build of one memory per shape, so their areas compare directly.
+  pass/fail and diagnosis, ROM BIST included, and no APB, repair or eFuse logic.
+  Both ship a default build and a reduced build (see Builds below), so their
+  areas compare directly.
+- ROM BIST. Each ROM collar compresses every test read into a 32-bit MISR
+  (x^32 + x^22 + x^2 + x + 1). The ROM read algorithm reads every word up and
+  then down, and the controller ends it with a signature check against the
+  memory's field of the `ROM_SIGNATURE` parameter, whose fail is logged like a
+  read's. STOP_AT and the readout return partial signatures, so software can
+  bisect to the first wrong word by reruns. Any other algorithm, order or
+  background on a ROM controller, and ROM read on an SRAM controller, is
+  refused at the start.
 - IEEE 1149.1 TAP with IDCODE, BYPASS, a segment-select register and private
   instructions that chain the selected wrappers. IEEE 1500 wrappers with WS_BYPASS,
   WS_PRELOAD, WS_SAFE, WS_CLAMP, WS_INTEST on the SECDED logic and register
@@ -108,6 +116,33 @@ The interface is specified in `doc/interface.rst`. The test plan is
 - Configuration registers, diagnosis FIFO entries and the program store held in
   latches behind a registered write.
 
+## Builds
+
+| build | file list and parameters | clusters (shape x memories) | ROM |
+|---|---|---|---|
+| Full default | `rtl/full_default.f`, the top's default parameters | S72 x 8, S72 x 8, T128 x 16, S32 x 16 | none |
+| Full reduced | `rtl/full_reduced.f`, `rtl/full_reduced.params` | S72 x 1, T128 x 1, S32 x 1, R32 x 1 | global memory 3, with the signature of `dv/tests/cases/rom_image.hex` |
+| Lean default | `rtl/lean_default.f`, the top's default parameters | as Full default | none |
+| Lean reduced | `rtl/lean_reduced.f`, `rtl/lean_reduced.params` | as Full reduced | as Full reduced |
+
+Both tops have the R32 port group (`fr32_*`, `mr32_*`) after the S32 group. It
+is sized by the number of ROMs, with one field kept in a build without a ROM,
+whose outputs are 0 and whose inputs are ignored.
+
+If you integrate a ROM, you give the top its expected signature in the
+2048-bit parameter `ROM_SIGNATURE`, whose field `k` (bits `32k+31:32k`) belongs
+to global memory `k`. Fields of SRAMs are not used. You compute a field from a
+hex image of the ROM, 2,048 lines of 8 hex digits with address 0 first:
+
+```
+python3 scripts/rom_signature.py rom_image.hex
+```
+
+The script prints the signature as 8 hex digits, using the reference model's
+MISR. For the test image it prints `14db70f1`, which the reduced builds carry
+as `ROM_SIGNATURE=2048'h14db70f1_00000000_00000000_00000000` (field 3). A ROM
+whose field does not match its contents ends FAIL.
+
 ## Build and test
 
 The tools are Verilator 5.052, slang, Verible, Yosys 0.69 with read_slang,
@@ -138,10 +173,10 @@ holds one of the runner's job slots for each (`jobs=` in `dv/tests/list.txt`).
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each on a copy, and the proofs of the equivalent ones; it fails on a row whose line has moved (the row must name its line again), that does not build, or that has no passing test to run against |
 | `make formal` | the SymbiYosys unit proofs of `formal/`, each with a five-minute limit |
 | `make coverage` | line, branch and covergroup coverage of every simulation test on instrumented builds, per unit; not in CI, about 22 minutes with `COV_JOBS=8 COV_SIM_JOBS=4` on eight free cores |
-| `make detect` | detection of the strongest algorithm per shape by the reference model |
+| `make detect` | detection of the strongest algorithm per shape and of the ROM fault models by the reference model |
 | `make bira` | the repair-analysis unit testbench on two sets of 2,000 repairable maps per shape and the special maps, with both BIRA figures and every miss |
 | `make synth` | area per unit and per collar from a run that keeps the hierarchy, then the flattened netlists of the layout flow's synthesis before and after OpenROAD's `repair_design`: the buffered Full area against the target, the Lean areas, and setup and hold per clock at the slow corner with ideal clocks |
-| `make pnr` | the OpenROAD flow on the Full and then the Lean reduced build (one memory per shape) through detailed route, and a report per layout of cells, area, utilization, setup and hold slack per clock at both corners on the extracted layout, router DRC violations, unrouted nets, antenna violations by net, and the minimum and maximum delay of every port; `make pnr-full_reduced` and `make pnr-lean_reduced` lay out one build, and `make pnr-report-full_reduced` and `make pnr-report-lean_reduced` report an existing layout again |
+| `make pnr` | the OpenROAD flow on the Full and then the Lean reduced build (one memory per shape, the ROM cluster included) through detailed route, and a report per layout of cells, area, utilization, setup and hold slack per clock at both corners on the extracted layout, router DRC violations, unrouted nets, antenna violations by net, and the minimum and maximum delay of every port; `make pnr-full_reduced` and `make pnr-lean_reduced` lay out one build, and `make pnr-report-full_reduced` and `make pnr-report-lean_reduced` report an existing layout again |
 | `make gls` | the layout flow's netlist of each default build simulated in Icarus from X: reset, control outputs known, TAP, registers and a MATS+ run with and without a fault; it shares the flow synthesis in `build/flow_synth_full` and `build/flow_synth_lean` with `make synth` |
 
 `PNR_XP_CELLS=1` on the command line of `make synth`, `make pnr` or `make gls`
@@ -151,6 +186,12 @@ number of cores up to four.
 
 ## Measured results
 
+The figures were measured on the RTL before the ROM cluster was connected,
+except the ROM detection row. The layout rows therefore describe the reduced
+builds of three clusters, and the test, coverage, CI and mutant rows the test
+list before the top-level ROM tests. A row whose result reads "not yet
+measured" is open.
+
 | figure | result | target | measured by |
 |---|---|---|---|
 | test time, MATS+, S72 / T128 / S32 | 10,248 / 2,572 / 1,288 cycles | 10,272 / 2,592 / 1,312 | `make test` (`bist_test_time_a0`) |
@@ -159,6 +200,9 @@ number of cores up to four.
 | test time, March SS-R, pauses included in both columns | 180,234 / 45,067 / 22,537 cycles | 180,288 / 45,120 / 22,592 | `make test` (`bist_test_time_a3`) |
 | detection of March SS-R over the covered fault classes, S72 / T128 / S32 | 100% / 100% / 100% | 99% | `make detect` |
 | detection counting intra-word coupling between cells of one class | 96.2% / 96.9% / 94.9% | none | `make detect` |
+| test time, ROM read on R32 | not yet measured | 4,120 cycles | `make test` (`rom_test_time`) |
+| detection of the ROM fault models by the signature (I/O stuck-at, word lines, 512 sampled cells and addresses per decoder fault, every cell by linearity) | 68,355 of the 68,355 faults that change a read value (68,416 injected), 0 aliasing | every one | `make detect` |
+| standard-cell area of one ROM collar, reduced build | not yet measured | none | `make synth` |
 | memories under test at once, default build, budget admitting all | 48 | 48 | `make test` (`bist_default_all`) |
 | BIRA, random repairable maps repaired, S72 / T128 | 2,000 / 2,000 of 2,000 (100% / 100%) | 99.5% | `make bira` (`bira_unit`) |
 | BIRA, repairable maps with at least one spare defect, S72 / T128 | 1,993 / 1,991 of 2,000 (99.65% / 99.55%) | 99.5% | `make bira` (`bira_unit`) |
@@ -306,10 +350,13 @@ Each line gives an open point and its reason.
   crossing is bounded by the SDC's INTEST maximum delay.
 - `make pnr` lays out the reduced builds only, as the requirements allow for
   blocks past 40,000 cells, because a die sized for the 17,271 pins of the
-  Full default places the collars far from their memories' pins. Both
-  reduced layouts of this RTL are routed and clean at both corners (Full
-  2 h 26 min with six OpenROAD threads, its detailed route eight iterations
-  from 5,938 violations to 0; Lean 28 iterations from 3,458 to 0).
+  Full default places the collars far from their memories' pins. The reduced
+  builds now hold the ROM cluster, and the layout figures given here were
+  measured before it was added. Both reduced layouts of that RTL are routed and
+  clean at both corners (Full 2 h 26 min with six OpenROAD threads, its
+  detailed route eight iterations from 5,938 violations to 0; Lean 28
+  iterations from 3,458 to 0). The reduced layouts with the ROM cluster have
+  not been run.
 - The xp drive strengths stay excluded. The Lean reduced layout with them is
   routed and clean at both corners (`make pnr-lean_reduced PNR_XP_CELLS=1`,
   detailed route 19 iterations from 3,861 violations to 0), but the Full
@@ -379,16 +426,18 @@ Each line gives an open point and its reason.
   after a reset in the cycle after a pulse, is proved on the fuse controller
   with one T128 memory (`make formal`); `fuse_cut_pulse` simulates cuts in the
   first and last cycle of START and COMMIT pulses.
-- ROM test is not available yet. The R32 shape, the ROM read algorithm with
-  its signature check, the refusals, the ROM collar with its MISR, the
-  reference model with `make detect`'s ROM figure, the signature script and
-  the testbench ROM model are built and tested on their own (`march_unit`,
-  `collar_r32_unit`, `rom_model_unit`, `rom_model_selftest`,
-  `rom_cases_fresh`, `model_detect`), but the cluster module and the tops do
-  not connect an R32 cluster, so no build holds a ROM and none of the ROM's
-  top-level tests, mutant rows, coverage or layout exist. `rtl/collar/wm_collar_r32.v`
-  is in no build's file list, so `make lint` and `make elab` do not read it;
-  only its unit bench compiles it.
+- ROM BIST has no top-level figures yet. The reduced builds of both variants
+  hold an R32 cluster (cluster 3, global memory 3, three spine stages), and
+  every file list holds the ROM collar. The ROM's units are tested on their own
+  (`march_unit`, `collar_r32_unit`, `rom_model_unit`, `rom_model_selftest`,
+  `rom_cases_fresh`, `model_detect`), but the results of the top-level ROM
+  tests planned in `doc/verification.rst`, the ROM read test time, the ROM
+  collar's area, the ROM units' mutant rows and coverage, and the reduced
+  layouts with the ROM cluster are not yet given here.
+- The absent-controller tests (`absent_controller_apb`, `_tap`, `_wsp` and
+  their Lean forms) reach the register block of a controller that the build
+  lacks. The reduced builds now have four clusters like the default builds,
+  so no shipped build lacks a controller for them.
 - The BIRA misses a map in which a new spare forms a forbidden pair with a used
   spare that could move to another physical spare. It repairs 99.65% of the S72
   and 99.55% of the T128 maps with spare defects, the second one miss above the
@@ -437,15 +486,19 @@ Each line gives an open point and its reason.
 
 ## Release status
 
-This is version 1.0. Every feature of the requirements is built and tested at
-the top level, and the specification and the test plan describe this RTL. Two
-targets are missed and listed with their causes under the known issues: the
-area of the Full default, and the half-hour CI run.
+This is version 1.1. Every feature of the requirements is built, and the
+specification and the test plan describe this RTL. Every feature of version 1.0
+is tested at the top level. ROM BIST is connected in the reduced builds and
+tested on its units, and its top-level results are not yet given (see the
+known issues). Two targets are missed and listed with their causes under the
+known issues: the area of the Full default, and the half-hour CI run.
 
 | requirement target | status | measured by |
 |---|---|---|
-| test time `k*W` plus at most 8 cycles per element transition, every shape, under the budget | met | `make test` |
+| test time `k*W` plus at most 8 cycles per element transition, every shape, under the budget | met on the SRAM shapes, not yet measured on R32 | `make test` |
 | detection of at least 99% by the strongest algorithm | met | `make detect` |
+| every single ROM fault that changes a read value fails the signature check, aliasing printed | met in the model, 0 aliasing | `make detect` |
+| ROM BIST at the top level: signature check, diagnosis by STOP_AT and readout, refusals, isolation, holds and resets on the ROM cluster, Full and Lean | not yet measured | `make test` (`rom_*`, `lean_rom_*`) |
 | BIRA at least 99.5% of 2,000 random repairable maps per shape against exhaustive search | met on both sets | `make bira` |
 | area of the Full default at most 7,081 um2, per collar reported | missed, 9,509 um2 after `repair_design` | `make synth` |
 | OpenOCD access over remote_bitbang | passes | `make test` (`openocd`) |
@@ -454,17 +507,17 @@ area of the Full default, and the half-hour CI run.
 | two test insertions and a reboot reproduce the merged repair | passes | `make test` (`fuse_two_insertions_reboot`) |
 | synthesized netlist passes a top-level test and leaves reset from X with every control output known | passes, Full and Lean | `make gls` |
 | unit proofs of the CAM, chain, fuse controller, crossing and FIFO | proved | `make formal` |
-| 30 mutants, half in control logic, each killed or proved equivalent | 27 killed, 3 proved equivalent | `make mutants` |
-| 90% of lines and branches per unit, every exclusion with a reason, the test plan's cover points | met: every unit at 90% or each miss waived, every bin hit; the lines neither hit nor waived are listed under the known issues | `make coverage` |
+| 30 mutants, half in control logic, each killed or proved equivalent | 27 killed, 3 proved equivalent; the ROM units' rows not yet drawn | `make mutants` |
+| 90% of lines and branches per unit, every exclusion with a reason, the test plan's cover points | met before the ROM units: every unit at 90% or each miss waived, every bin hit; the lines neither hit nor waived are listed under the known issues. The ROM units and cover points are not yet measured | `make coverage` |
 | CI within half an hour | missed, 32 min 45 s on eight cores (195 tests against 158 in version 1.0) | `.ci/run` |
-| `make pnr` on both variants, routed, clean, timing met at both corners | met on both reduced builds (routed, 0 DRC, 0 antenna, setup and hold met at both corners) | `make pnr-full_reduced`, `make pnr-lean_reduced` |
+| `make pnr` on both variants, routed, clean, timing met at both corners | met on both reduced builds before the ROM cluster was added (routed, 0 DRC, 0 antenna, setup and hold met at both corners), not yet run with it | `make pnr-full_reduced`, `make pnr-lean_reduced` |
 
 ## Layout
 
 | folder | contents |
 |---|---|
 | `rtl/` | RTL, one module per file, include files in `rtl/include`, file lists `full_default.f`, `full_reduced.f`, `lean_default.f` and `lean_reduced.f` |
-| `dv/` | reference model, testbench, bound checkers, covergroups, unit testbenches (controller, repair analysis, repair chain), gate-level testbench with its SRAM and eFuse models, OpenOCD test, generated cases, mutant table, coverage waivers |
+| `dv/` | reference model, testbench, bound checkers, covergroups, unit testbenches (controller, repair analysis, repair chain, ROM collar, ROM model), gate-level testbench with its SRAM and eFuse models, OpenOCD test, generated cases, mutant table, coverage waivers |
 | `doc/` | specification, test plan, design review |
 | `syn/` | synthesis, timing and area report, SDC, flow configuration of the default-build synthesis and of the reduced layouts, and the layout report |
 | `formal/` | SymbiYosys proof harnesses of `make formal` |
