@@ -1577,12 +1577,12 @@ The collar's fail line carries the following, per slot of `Collar latencies`_:
 
    * - slot
      - fail line
-   * - a test read
+   * - a test read that reached the macro
      - 0, a ROM read never fails on its own
    * - a SIGCHECK
      - 1 when the MISR differs from the memory's expected signature, 0 when
        it matches
-   * - any other cycle
+   * - any other cycle, the slot of a read that a hold dropped included
      - OR of the MISR bits that ``iosel`` selects
 
 The controller samples the last kind only in a readout sweep, where the one-hot
@@ -1751,15 +1751,16 @@ ends PASS, as an SRAM does after its reads.
 
 An abort or a wrapper hold that the controller sees up to cycle ``t + L - 1``,
 ``t`` being the cycle in which the SIGCHECK is in the issue register, ends the
-batch early (`Scheduler and run control`_). A stop before the SIGCHECK's issue
-keeps it from being issued. A later one lets it run, but the controller drops its
-result, which is then neither logged nor counted, so the ROMs of the batch end
-ABORTED. This is done because a hold drops every read that has not yet reached a
-collar, so the MISR can miss the last reads and a good ROM would otherwise end
-FAIL. The plan of record did not cover this case. From ``t + L`` on the check
-counts, and the ROMs end PASS or FAIL. A failing check whose FIFO entry fills the
-FIFO under STOP_ON_FAIL also counts, and the batch then ends as any stop-on-fail
-stop does.
+batch early (`Scheduler and run control`_), and the ROMs of the batch end
+ABORTED. From the cycle after the controller sees the stop, it drops every fail
+that an R32 batch returns, which is then neither logged nor counted. A stop
+before the SIGCHECK's issue keeps it from being issued, and a later one lets it
+run but drops its result. This is done because a hold drops every read that has
+not yet reached a collar, so the MISR misses those reads and their slots carry
+MISR bits, and a good ROM would otherwise end FAIL. The plan of record did not
+cover this case. From ``t + L`` on the check counts, and the ROMs end PASS or
+FAIL. A failing check whose FIFO entry fills the FIFO under STOP_ON_FAIL also
+counts, and the batch then ends as any stop-on-fail stop does.
 
 Diagnosis of a ROM uses STOP_AT and the readout. STOP_AT names a read of ROM
 read by ELEMENT (0 or 1), OP 0 and its logical ADDRESS. The engine stops after
