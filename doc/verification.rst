@@ -1154,9 +1154,9 @@ the next cut, and a last programming and power-on load check the append point.
 and their Lean forms write distinct settings to every built controller, then
 read, write and read again every word of each controller block that the build
 lacks. Every register must read 0 without an error, writes to CFG, PAUSE,
-DIAG_START and STOP_AT must be accepted and ignored, writes to READOUT_CTRL and the read-only
-registers and every access to offsets +0x2C to +0x3C (and REPAIR_STATUS in
-Lean) must answer with the error response. The built controllers must keep
+DIAG_START and STOP_AT must be accepted and ignored, writes to READOUT_CTRL
+and the read-only registers and every access to offsets +0x2C to +0x3C (and
+REPAIR_STATUS in Lean) must answer with the error response. The built controllers must keep
 their settings, and the absent controller's bits of IRQ_ENABLE, STATUS and
 IRQ_STATUS must read 0 after a start with nothing selected. CFG.REPAIR of
 every cluster without spares must read 0. The reduced builds have four clusters
@@ -1205,8 +1205,10 @@ A new shape adds its case to the accessors at the top of
 ``rom_iso_func_reads`` and its Lean twin apply the same rules to the ROM. They
 drive a functional read of the ROM in every cycle before, across and after the
 isolation of a run, and every accepted read must return its word of
-``rom_image.hex``, the read accepted at the isolating edge included. No cycle
-may show a word of a test read on ``fr32_rdata``.
+``rom_image.hex``, the read accepted at the isolating edge included. In every
+other cycle outside the output hold ``fr32_rdata`` must equal ``mr32_dout``, so
+in the first cycle after the exit it shows the word of the run's last read, as
+the specification allows for a cycle that follows no functional read.
 
 Coverage
 ========
