@@ -507,7 +507,7 @@ known issues: the area of the Full default, and the half-hour CI run.
 | two test insertions and a reboot reproduce the merged repair | passes | `make test` (`fuse_two_insertions_reboot`) |
 | synthesized netlist passes a top-level test and leaves reset from X with every control output known | passes, Full and Lean | `make gls` |
 | unit proofs of the CAM, chain, fuse controller, crossing and FIFO | proved | `make formal` |
-| 30 mutants, half in control logic, each killed or proved equivalent | 27 killed, 3 proved equivalent; the ROM units' rows not yet drawn | `make mutants` |
+| 30 mutants, half in control logic, each killed or proved equivalent | 27 killed, 3 proved equivalent. The ROM units' rows are not yet drawn | `make mutants` |
 | 90% of lines and branches per unit, every exclusion with a reason, the test plan's cover points | met before the ROM units: every unit at 90% or each miss waived, every bin hit; the lines neither hit nor waived are listed under the known issues. The ROM units and cover points are not yet measured | `make coverage` |
 | CI within half an hour | missed, 32 min 45 s on eight cores (195 tests against 158 in version 1.0) | `.ci/run` |
 | `make pnr` on both variants, routed, clean, timing met at both corners | met on both reduced builds before the ROM cluster was added (routed, 0 DRC, 0 antenna, setup and hold met at both corners), not yet run with it | `make pnr-full_reduced`, `make pnr-lean_reduced` |
