@@ -230,7 +230,7 @@ Targets
    * - test time
      - ``k*W + 8*(E+1)`` cycles per batch on every shape, 4,120 for ROM read
      - ``make test`` (``bist_test_time_a0`` to ``bist_test_time_a3`` and
-       ``rom_test_time`` print each figure)
+       ``rom_pass`` print each figure)
    * - repair time
      - ``S*(k*W + 8*(E+1) + P) + 6*(2*L + 8) + 256`` cycles per repaired memory
      - ``make test``, from the memory's second ``test_active`` window of a run
@@ -369,7 +369,7 @@ measure.
      - ``func_t128_rw``
    * - test-time target
      - ``bist_test_time_a0`` to ``bist_test_time_a3``, ``bist_default_all``,
-       ``rom_test_time``
+       ``rom_pass``
    * - detection target
      - ``model_detect``
    * - BIRA target
@@ -378,11 +378,14 @@ measure.
      - ``fuse_two_insertions_reboot``, ``fuse_torn_mask_reboot``
    * - ROM test with a MISR signature
      - ``rom_model_selftest``, ``rom_cases_fresh``, ``rom_model_unit``,
-       ``collar_r32_unit``, ``model_detect``, ``rom_pass``, ``lean_rom_pass``,
+       ``collar_r32_unit``, ``model_detect``, ``rom_pass``,
        ``rom_fault_cell``, ``rom_fault_io``, ``rom_fault_wordline``,
        ``rom_fault_decmap``, ``rom_fault_decand``, ``rom_fault_decor``,
        ``rom_fault_decnone``, ``rom_signature_readout``, ``rom_bisect``,
-       ``rom_stop_none``, ``rom_refused``, ``lean_rom_refused``
+       ``rom_stop_none``, ``rom_refused``, ``rom_budget``, ``lean_rom_pass``,
+       ``lean_rom_fault_cell``, ``lean_rom_signature_readout``,
+       ``lean_rom_bisect``, ``lean_rom_stop_none``, ``lean_rom_refused``,
+       ``lean_rom_budget``
    * - ROM BIST beside the SRAMs: isolation, resets, aborts and wrapper holds
      - ``rom_iso_func_reads``, ``rom_iso_abort``, ``rom_iso_reset_rst``,
        ``rom_iso_reset_trst``, ``rom_iso_reset_wrstn``, ``rom_iso_hold_safe``,
@@ -624,31 +627,38 @@ Scenario and script files are in ``dv/tests/cases``.
    * - test
      - what it runs and checks
    * - ``rom_pass``
-     - ROM read on the good image ends PASS in one run
-   * - ``rom_test_time``
-     - the test time of ROM read against its bound of 4,120 cycles, printed
+     - ROM read on the good image ends PASS, every read at the macro port in
+       the model's order with ``mr32_cken`` equal to ``mr32_me``, the test time
+       against its bound of 4,120 cycles, printed, the other memories NOT_RUN,
+       and functional reads before and after the run
    * - ``rom_fault_cell``, ``rom_fault_io``, ``rom_fault_wordline``,
        ``rom_fault_decmap``, ``rom_fault_decand``, ``rom_fault_decor``,
        ``rom_fault_decnone``
-     - one fault of each class that the model says changes the signature ends
+     - the model's fault cases of the class (``rom_top.txt``), each run ending
        FAIL with one FIFO entry naming the check (element 2, op 0, address 0,
-       collar 0)
+       collar 0), or PASS for a case that changes no read value, and the final
+       signature read out against the model's
    * - ``rom_signature_readout``
      - STOP_AT on the last read of the down element and the readout of
-       window 0 against the model's signature
+       window 0 against the model's signature, the partial signatures after
+       the first read of each element, and a full run that passes afterwards
    * - ``rom_bisect``
-     - a faulty ROM searched by reruns with STOP_AT and readouts of the partial
+     - faulty ROMs searched by reruns with STOP_AT and readouts of the partial
        signature against the model's, ending at the model's first changed read
+       and address in the model's number of runs
    * - ``rom_stop_none``
-     - STOP_AT naming no read of ROM read, and the run ending as without it
+     - STOP_AT values that name no read of ROM read, each run ending as without
+       them, PASS on the good image and FAIL with a failing fault case
    * - ``rom_refused``
-     - starts refused with RUN_ERR 4 for every other algorithm, a user program,
-       every background and every order on the R32 controller, and for ROM
-       read on each SRAM controller, each starting nothing, and accepted starts
-       beside them
+     - the model's list of starts: refused with RUN_ERR 4 for every other
+       built-in algorithm, user programs, every background and every order on
+       the R32 controller, and for ROM read on each SRAM controller, each
+       leaving STATUS, the results and IRQ_STATUS unchanged and no macro
+       enable or ``test_active`` raised, and accepted starts beside them
    * - ``rom_budget``
-     - a ROM batch beside SRAM batches under a budget that admits some of each,
-       the summed weight under test never above BUDGET
+     - ROM and SRAM batches under budgets that admit some of each, the summed
+       weight under test never above BUDGET, and which memories are under test
+       at once as the model schedules them
    * - ``rom_iso_func_reads``
      - functional ROM reads in every cycle before, across and after the
        isolation of a run, each accepted read returning its image word, the
@@ -768,10 +778,12 @@ Scenario and script files are in ``dv/tests/cases``.
      - the hold tests of the same names with the registers reached through
        the free cluster's WSP, and ``func_rst_n`` released 4 to 6 ``clk``
        edges after ``rst_n``
-   * - ``lean_rom_pass``, ``lean_rom_refused`` and the ``lean_`` twins of the
-       ROM fault, isolation, reset and hold tests
+   * - ``lean_rom_pass``, ``lean_rom_fault_cell``, ``lean_rom_bisect``,
+       ``lean_rom_signature_readout``, ``lean_rom_budget``,
+       ``lean_rom_refused``, ``lean_rom_stop_none`` and the ``lean_`` twins of
+       the ROM isolation, reset and hold tests
      - the ROM tests of the same names with the registers reached through
-       WDR_REG
+       WDR_REG of the TAP or a WSP
 
 Repair and fuse scripts
 =======================

@@ -200,7 +200,7 @@ measured" is open.
 | test time, March SS-R, pauses included in both columns | 180,234 / 45,067 / 22,537 cycles | 180,288 / 45,120 / 22,592 | `make test` (`bist_test_time_a3`) |
 | detection of March SS-R over the covered fault classes, S72 / T128 / S32 | 100% / 100% / 100% | 99% | `make detect` |
 | detection counting intra-word coupling between cells of one class | 96.2% / 96.9% / 94.9% | none | `make detect` |
-| test time, ROM read on R32 | not yet measured | 4,120 cycles | `make test` (`rom_test_time`) |
+| test time, ROM read on R32 | not yet measured | 4,120 cycles | `make test` (`rom_pass`) |
 | detection of the ROM fault models by the signature (I/O stuck-at, word lines, 512 sampled cells and addresses per decoder fault, every cell by linearity) | 68,355 of the 68,355 faults that change a read value (68,416 injected), 0 aliasing | every one | `make detect` |
 | standard-cell area of one ROM collar, reduced build | not yet measured | none | `make synth` |
 | memories under test at once, default build, budget admitting all | 48 | 48 | `make test` (`bist_default_all`) |
