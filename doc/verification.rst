@@ -881,7 +881,7 @@ Every ROM test uses one image, ``dv/tests/cases/rom_image.hex``, which
 ``dv/model/rom.py`` draws from a fixed seed (3203). It holds 1,984 random words
 followed by 64 zero words, as in a ROM whose top is unused, so that some faults
 change no read value. Running ``python3 dv/model/rom.py`` rewrites the image
-and the two files derived from it, and ``--check`` compares the committed files
+and the three files derived from it, and ``--check`` compares the committed files
 with what the model writes now.
 
 .. list-table::
@@ -899,6 +899,11 @@ with what the model writes now.
    * - ``rom_signature.vh``
      - the signature as the define ``WM_ROM_IMAGE_SIGNATURE``, from which the
        testbench sets ``ROM_SIGNATURE``
+   * - ``rom_top.txt``
+     - the cases of the top-level ROM tests: the signature check's diagnosis
+       entry, fault cases with their results and signatures, bisection probes
+       with their partial signatures, STOP_AT values that name no read, starts
+       with their RUN_ERR, and budget runs with the memories under test at once
 
 The model and the testbench's ROM model combine faults in one order. A cell
 flip changes the stored word, a dead word line reads 0 for the eight words of
@@ -933,12 +938,15 @@ IMAGE``, which reads the hex file and uses the reference model's MISR.
 At the top level the reduced builds hold the ROM as global memory 3, the only
 memory of cluster 3, with three spine stages (``L`` = 3). The testbench sets
 field 3 of ``ROM_SIGNATURE`` from ``rom_signature.vh``, so the good image ends
-PASS. The fault tests inject one fault of their class through the ROM model's
-tasks, taken from the model's cases, and the model must say that it changes the
-signature. Each must end FAIL with one FIFO entry naming the check. Aliasing
-faults, which ``make detect`` lists, are not used as fail cases. The
-signatures, partial signatures and first changed reads that the tests expect
-all come from ``dv/model/rom.py``.
+PASS. The top-level cases are in ``rom_top.txt``, which ``dv/model/rom.py``
+writes with the other ROM files (faults drawn with seed 3206) and
+``rom_cases_fresh`` checks. The fault tests inject the cases of their class one
+at a time through the ROM model's tasks. A case whose signature differs must end
+FAIL with one FIFO entry naming the check, and a case that changes no read value
+must end PASS. A drawn fault whose signature aliases is listed in the file and
+not used. The signatures, partial signatures, first changed reads, bisection
+probes, refused starts and budget schedules that the tests expect all come from
+the model.
 
 Holds at the end of a ROM run
 -----------------------------
