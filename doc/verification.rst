@@ -1195,8 +1195,10 @@ read data 0.
 Isolation tests
 ===============
 
-The isolation tests drive one functional request per memory in every cycle
-and check each cycle against the specification's two-step isolation. A request
+The isolation tests drive one functional request per SRAM in every cycle
+and check each cycle against the specification's two-step isolation. The ROM
+takes their holds without traffic, and its isolation is checked by the ROM
+tests. A request
 driven in a cycle with ``test_active`` low must appear on the macro port in
 that cycle and is accepted at the next edge. A read so accepted must return
 the memory model's word at its address in the next cycle, decoded on S72 by
