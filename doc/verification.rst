@@ -1408,7 +1408,9 @@ Not yet covered
   ROM cluster are not checked.
 * The register block of an absent controller. With the ROM cluster the reduced
   builds have four clusters, as the default builds do, so no shipped build
-  lacks a controller for the ``absent_controller`` tests to reach.
+  lacks a controller for the ``absent_controller`` tests to reach. They are
+  listed as known failing until a simulation build of fewer than four clusters
+  exists.
 * Any reset during a REPAIR_SEL read.
 * A wrapper hold during the main pass or between sub-runs, and WS_CLAMP or
   WS_INTEST as the hold.

@@ -437,7 +437,9 @@ Each line gives an open point and its reason.
 - The absent-controller tests (`absent_controller_apb`, `_tap`, `_wsp` and
   their Lean forms) reach the register block of a controller that the build
   lacks. The reduced builds now have four clusters like the default builds,
-  so no shipped build lacks a controller for them.
+  so no shipped build lacks a controller for them, and they are listed as
+  known failing in `dv/tests/known_failing.txt`. They need a simulation build
+  with fewer than four clusters.
 - The BIRA misses a map in which a new spare forms a forbidden pair with a used
   spare that could move to another physical spare. It repairs 99.65% of the S72
   and 99.55% of the T128 maps with spare defects, the second one miss above the
