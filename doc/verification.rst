@@ -1138,6 +1138,13 @@ drains it. A faulty memory must never end PASS and a good one never FAIL.
 Each line of the test list runs one way, named by its ``+HOLD`` argument.
 Without the argument the test runs all seven.
 
+The Lean forms reach the registers through WDR_REG of another cluster's WSP.
+They start each run with one write of RUN_CTRL.START and take the rise of the
+memory's ``test_active`` as its start. Every access and hold scan of Lean runs
+on ``tck``, so they move the scans against ``clk`` by stretching the low phase
+of one ``tck`` cycle by whole ``clk`` periods. An abort's offset is there the
+first cycle in which the engine issues no op, counted from the last read issue.
+
 Specification corner cases
 ==========================
 

@@ -376,12 +376,13 @@ Each line gives an open point and its reason.
   Resetting the fetch pointer (about 2 um2 over four controllers) would
   remove the pessimism; it is not yet done.
 - The seven Lean forms of the end-of-run hold sweep (`lean_hold_sweep_end_*`)
-  are listed as known failing in `dv/tests/known_failing.txt`, for a fault of
-  the test: it sets up and starts each run with register writes over APB,
-  which the Lean build lacks. The Full forms pass, and on the RTL before the
-  engine ended a batch early for a stop that meets an op in the spine, they
-  found a faulty T128 ending PASS for a hold one cycle before to one cycle
-  after the last read's issue.
+  were listed as known failing in version 1.0 with its later changes, for a
+  fault of the test: it set up and started each run with register writes over
+  APB, which the Lean build lacks. They now reach the registers over WDR_REG
+  and are no longer listed, and their results are not yet given here. The Full
+  forms pass, and on the RTL before the engine ended a batch early for a stop
+  that meets an op in the spine, they found a faulty T128 ending PASS for a
+  hold one cycle before to one cycle after the last read's issue.
 - The timing of the default builds in `make synth` is read with ideal clocks
   and wires that add no load, so hold is checked before clock tree synthesis
   and the clock tree's insertion delay is not in the setup figures. Before
