@@ -175,7 +175,7 @@ holds one of the runner's job slots for each (`jobs=` in `dv/tests/list.txt`).
 | `make coverage` | line, branch and covergroup coverage of every simulation test on instrumented builds, per unit; not in CI, about 22 minutes with `COV_JOBS=8 COV_SIM_JOBS=4` on eight free cores |
 | `make detect` | detection of the strongest algorithm per shape and of the ROM fault models by the reference model |
 | `make bira` | the repair-analysis unit testbench on two sets of 2,000 repairable maps per shape and the special maps, with both BIRA figures and every miss |
-| `make synth` | area per unit and per collar from a run that keeps the hierarchy, the area per collar of every shape, the ROM collar included, from a hierarchical run of the Full reduced build, then the flattened netlists of the layout flow's synthesis before and after OpenROAD's `repair_design`: the buffered Full area against the target, the Lean areas, and setup and hold per clock at the slow corner with ideal clocks |
+| `make synth` | area per unit and per collar from a run that keeps the hierarchy, then the flattened netlists of the layout flow's synthesis before and after OpenROAD's `repair_design`: the buffered Full area against the target, the Lean areas, and setup and hold per clock at the slow corner with ideal clocks, and last the area per collar of every shape, the ROM collar included, from a hierarchical run of the Full reduced build |
 | `make pnr` | the OpenROAD flow on the Full and then the Lean reduced build (one memory per shape, the ROM cluster included) through detailed route, and a report per layout of cells, area, utilization, setup and hold slack per clock at both corners on the extracted layout, router DRC violations, unrouted nets, antenna violations by net, and the minimum and maximum delay of every port; `make pnr-full_reduced` and `make pnr-lean_reduced` lay out one build, and `make pnr-report-full_reduced` and `make pnr-report-lean_reduced` report an existing layout again |
 | `make gls` | the layout flow's netlist of each default build simulated in Icarus from X: reset, control outputs known, TAP, registers and a MATS+ run with and without a fault; it shares the flow synthesis in `build/flow_synth_full` and `build/flow_synth_lean` with `make synth` |
 
