@@ -1560,9 +1560,8 @@ The ENABLE command that names the collar clears the MISR to 0. Apart from test
 reads nothing else changes it, so it keeps its value through idle ops,
 RELEASE_ALL and later runs until the collar's next ENABLE. It has no reset. It
 is undefined from power-up until the collar's first ENABLE, and ``rst_n`` leaves
-it unchanged. A read that
-a wrapper hold drops (`Wrapper boundary register`_) does not reach the macro and
-does not update it.
+it unchanged. A read that a wrapper hold drops (`Wrapper boundary register`_)
+does not reach the macro and does not update it.
 
 The expected signature of global memory ``k`` is field ``k`` of
 ``ROM_SIGNATURE``. It is the MISR after the 4,096 reads of ROM read, starting
@@ -1585,15 +1584,17 @@ The collar's fail line carries the following, per slot of `Collar latencies`_:
    * - any other cycle, the slot of a read that a hold dropped included
      - OR of the MISR bits that ``iosel`` selects
 
-The controller samples the last kind only in a readout sweep, where the one-hot
+The controller uses the last kind in a readout sweep, where the one-hot
 ``iosel`` of window 0 puts MISR bit ``j`` into bit ``j`` of READOUT_DATA. The
-collar takes ``iosel`` bits 31 to 0 only, so windows 1 to 3 read 0.
+collar takes ``iosel`` bits 31 to 0 only, so windows 1 to 3 read 0. The slot of
+a dropped read falls after the batch has ended early, and the controller drops
+what it carries (`ROM runs`_).
 
 Outside test the collar passes ``fr32_me`` and ``fr32_addr`` to the macro in the
 same cycle, ``mr32_cken`` equal to ``mr32_me``, and returns ``mr32_dout`` on
 ``fr32_rdata``. Isolation starts in two steps and ends in one, as on the SRAM
-collars. ``fr32_rdata`` carries a word of the ROM only in the cycle after a read
-that the macro accepted, the read accepted at the isolating edge included. In
+collars. ``fr32_rdata`` is valid only in the cycle after a functional read that
+the macro accepted, the read accepted at the isolating edge included. In
 every other cycle outside the output hold it shows whatever the macro's read data
 output holds, so after isolation ends it shows the word of the last test read
 until the first functional read returns.
