@@ -729,7 +729,8 @@ Scenario and script files are in ``dv/tests/cases``.
    * - ``fuse_full``, ``fuse_verify_mismatch``, ``fuse_bad_parity``,
        ``fuse_bad_index``
      - no room after a torn record, a bit that fails to blow, bad-parity, torn
-       and impossible records at power-on
+       and impossible records at power-on, the impossible ones naming the S32
+       memory and the ROM
    * - ``fuse_prog_refused``
      - a start, FUSE_CTRL and REPAIR_SEL refused during the power-on load, a
        run and a programming
