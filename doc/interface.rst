@@ -1163,7 +1163,7 @@ Controller ``c`` (cluster ``c``) has its registers at ``0x100 + 0x40*c``.
    * - +0x00
      - CFG
      - RW, B
-     - 0
+     - 0, 0x4 on R32
      - [5:0] ALGO, [7:6] ORDER, [9:8] BACKGROUND, [10] STOP_ON_FAIL,
        [11] STOP_AT_EN, [15:12] PAUSE_SHIFT, [16] REPAIR
    * - +0x04
@@ -1730,7 +1730,8 @@ ROM runs
 --------
 
 A run on an R32 controller needs CFG.ALGO 4 (ROM read), CFG.ORDER 0 and
-CFG.BACKGROUND 0. While the controller has a selected memory, a start with any
+CFG.BACKGROUND 0, and CFG resets to that value (0x4) on an R32 controller.
+While the controller has a selected memory, a start with any
 other value of these fields is refused with RUN_ERR 4. This covers the other
 built-in algorithms, user programs, every background and every order, ORDER 3
 included, although it acts as fast-row on the other shapes. A start with ALGO 4
