@@ -389,8 +389,9 @@ measure.
    * - ROM BIST beside the SRAMs: isolation, resets, aborts and wrapper holds
      - ``rom_iso_func_reads``, ``rom_iso_abort``, ``rom_iso_reset_rst``,
        ``rom_iso_reset_trst``, ``rom_iso_reset_wrstn``, ``rom_iso_hold_safe``,
-       ``rom_iso_hold_clamp``, ``rom_iso_hold_intest``, ``rom_hold_sweep_end``
-       and their ``lean_`` twins
+       ``rom_iso_hold_clamp``, ``rom_iso_hold_intest``,
+       ``rom_hold_sweep_end_safe_tap`` to ``rom_hold_sweep_end_abort`` and their
+       ``lean_`` twins
    * - behavioral SRAM models and the reference model
      - ``sram_vectors``, ``model_selftest``, ``cases_fresh``,
        ``repair_cases_fresh``, ``cover_cases_fresh``, ``regs_header``,
@@ -665,19 +666,26 @@ Scenario and script files are in ``dv/tests/cases``.
        read accepted at the isolating edge included, and 0 from the second
        isolated cycle (`Isolation tests`_)
    * - ``rom_iso_abort``
-     - an abort of the ROM controller in mid-run, with the ROM ABORTED and the
-       status and interrupt of an abort
+     - an abort of the ROM controller in mid-run on a faulty ROM, which ends
+       ABORTED, then the same ROM without an abort, which ends FAIL with the
+       check's FIFO entry, and the good ROM, which ends PASS
    * - ``rom_iso_reset_rst``, ``rom_iso_reset_trst``, ``rom_iso_reset_wrstn``
      - each reset alone in mid-run of the ROM, then a functional ROM read and a
        run start in the first cycle after the reset ends
    * - ``rom_iso_hold_safe``, ``rom_iso_hold_clamp``, ``rom_iso_hold_intest``
-     - each wrapper hold on the ROM cluster arriving in mid-run, through the
-       TAP and a WSP, the ROM's macro enables and outputs under the hold and
-       its result after it
-   * - ``rom_hold_sweep_end``
-     - a hold or an abort swept cycle by cycle across the last read, the
-       SIGCHECK and the drain on a faulty and a good ROM (`Holds at the end of
-       a ROM run`_)
+     - each wrapper hold on the ROM cluster arriving in mid-run, over the TAP
+       and then over the cluster's WSP, with functional reads every cycle, the
+       ROM's macro enable (under WS_CLAMP the boundary cell's value loaded
+       through WS_PRELOAD) and output in every cycle of the hold, and its
+       result after it
+   * - ``rom_hold_sweep_end_safe_tap``, ``rom_hold_sweep_end_safe_wsp``,
+       ``rom_hold_sweep_end_clamp_tap``, ``rom_hold_sweep_end_clamp_wsp``,
+       ``rom_hold_sweep_end_intest_tap``, ``rom_hold_sweep_end_intest_wsp``,
+       ``rom_hold_sweep_end_abort``
+     - WS_SAFE, WS_CLAMP and WS_INTEST over the TAP and a WSP, and
+       RUN_CTRL.ABORT, swept cycle by cycle across the last read, the SIGCHECK
+       and the drain on a faulty and a good ROM (`Holds at the end of a ROM
+       run`_)
 
 .. list-table:: Repair and fuses (scripts ``rep_*.txt`` and ``fuse_*.txt``)
    :header-rows: 1
@@ -782,7 +790,7 @@ Scenario and script files are in ``dv/tests/cases``.
    * - ``lean_rom_pass``, ``lean_rom_fault_cell``, ``lean_rom_bisect``,
        ``lean_rom_signature_readout``, ``lean_rom_budget``,
        ``lean_rom_refused``, ``lean_rom_stop_none`` and the ``lean_`` twins of
-       the ROM isolation, reset and hold tests
+       the ROM isolation, reset, hold and end-of-run sweep tests
      - the ROM tests of the same names with the registers reached through
        WDR_REG of the TAP or a WSP
 
@@ -952,9 +960,10 @@ the model.
 Holds at the end of a ROM run
 -----------------------------
 
-``rom_hold_sweep_end`` sweeps each wrapper hold and an abort cycle by cycle
-across the last read, the SIGCHECK and the drain of a ROM batch, one run per
-cycle on a faulty and on a good ROM, as ``hold_sweep_end`` does on T128. The
+The ``rom_hold_sweep_end`` lines sweep each wrapper hold and an abort cycle by
+cycle across the last read, the SIGCHECK and the drain of a ROM batch, one run
+per cycle on a faulty and on a good ROM, as the ``hold_sweep_end`` lines do on
+T128, with the offsets counted from the last read issue in the same way. The
 results allowed follow from the specification's ROM runs, with ``t`` the cycle
 in which the SIGCHECK is in the controller's issue register.
 
@@ -973,8 +982,9 @@ in which the SIGCHECK is in the controller's issue register.
 
 A hold reaches the controller two to three cycles after its update edge, so at
 the offsets where it may be seen on either side of ``t + L`` both rows are
-allowed. A good ROM must never end FAIL, which a check of a partial signature
-would give, and a faulty ROM must never end PASS.
+allowed. Both ROMs see the stop in the same cycle, so at every offset either
+both end ABORTED or neither does. A good ROM must never end FAIL, which a check
+of a partial signature would give, and a faulty ROM must never end PASS.
 
 Formal proofs
 =============
