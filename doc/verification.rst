@@ -1309,8 +1309,8 @@ never a value it then checks.
      - sampled
      - bins
    * - ``cg_run``
-     - at every accepted start, for each controller with a selected memory, from
-       the register map's configuration outputs
+     - at every accepted start, for each SRAM controller with a selected
+       memory, from the register map's configuration outputs
      - algorithm (MATS+, March C-, March SS, March SS-R, user program), shape,
        address order and background, and their cross
    * - ``cg_repair``
@@ -1335,13 +1335,30 @@ never a value it then checks.
        and ``test_active``
      - reset kind against the phase: decode, segment read, blowing a record,
        its read-back, the commit bit and its read-back, the clearing access
+   * - ``cg_rom_run``
+     - at the ROM results and diagnosis that software sees
+     - PASS, FAIL by the signature check, ABORTED, an abort in mid-run, STOP_AT
+       on a read of the up and of the down element, a readout of MISR bits
+   * - ``cg_rom_refusal``
+     - at every start refused for a ROM setting
+     - another algorithm, a user program, an order and a background on the R32
+       controller, and ROM read on an SRAM controller
+   * - ``cg_rom_collar``
+     - in every ROM collar
+     - a signature check that matches and one that fails, WS_SAFE, WS_CLAMP
+       and WS_INTEST arriving inside a batch, and isolation entry with a
+       functional read accepted at the isolating edge
+   * - ``cg_rom_reset``
+     - at the assertion of a reset while a ROM controller is busy
+     - ``rst_n``, ``trst_n`` and WRSTN
 
 The ROM units are planned to be judged the same way: the ROM collar
 (``wm_collar_r32.v``) and the R32 lines of the cluster, the core and the
 controller units reported on their own, at least 90% of lines and branches, and
-covergroup bins for the ROM cover points above. The collar's unit bench is not
-among the instrumented unit testbenches, so its figures are to come from the
-top-level ROM tests. None of this has been measured yet.
+every bin of the four ROM covergroups below hit. ROM controllers are left out of
+``cg_run``, where ALGO 4 would count as a user program. The collar's unit bench
+is not among the instrumented unit testbenches, so its figures are to come from
+the top-level ROM tests. None of this has been measured yet.
 
 The tests ``cov_sweep_a0`` to ``cov_sweep_a3`` and ``cov_sweep_a33`` run every
 built-in algorithm and the user program under every address order and
