@@ -1355,7 +1355,7 @@ never a value it then checks.
 The ROM units are planned to be judged the same way: the ROM collar
 (``wm_collar_r32.v``) and the R32 lines of the cluster, the core and the
 controller units reported on their own, at least 90% of lines and branches, and
-every bin of the four ROM covergroups below hit. ROM controllers are left out of
+every bin of the four ROM covergroups above hit. ROM controllers are left out of
 ``cg_run``, where ALGO 4 would count as a user program. The collar's unit bench
 is not among the instrumented unit testbenches, so its figures are to come from
 the top-level ROM tests. None of this has been measured yet.
