@@ -1431,8 +1431,8 @@ to a copy of the repository and runs the row's test against it (README,
 ``make mutants``). The new lines of the ROM work (``wm_collar_r32.v`` and the
 R32 lines of the cluster, the core and the controller units) are to get their
 share of rows, drawn by ``scripts/draw_mutants.py``, each naming a unit bench
-or a top-level ROM test that must kill it. These rows are planned and have not
-been run.
+or a top-level ROM test that must kill it. The results of these rows are not
+yet given.
 
 Not yet covered
 ===============
