@@ -1731,9 +1731,9 @@ ROM runs
 
 A run on an R32 controller needs CFG.ALGO 4 (ROM read), CFG.ORDER 0 and
 CFG.BACKGROUND 0, and CFG resets to that value (0x4) on an R32 controller.
-While the controller has a selected memory, a start with any
-other value of these fields is refused with RUN_ERR 4. This covers the other
-built-in algorithms, user programs, every background and every order, ORDER 3
+While the controller has a selected memory, a start with any other value of
+these fields is refused with RUN_ERR 4. This covers the other built-in
+algorithms, user programs, every background and every order, ORDER 3
 included, although it acts as fast-row on the other shapes. A start with ALGO 4
 on an S72, T128 or S32 controller with a selected memory is refused in the same
 way. PAUSE and PAUSE_SHIFT have no effect on ROM read, and CFG.REPAIR reads 0
@@ -1757,8 +1757,8 @@ batch early (`Scheduler and run control`_), and the ROMs of the batch end
 ABORTED. From the cycle after the controller sees the stop, it drops every fail
 that an R32 batch returns, which is then neither logged nor counted. A stop
 before the SIGCHECK's issue keeps it from being issued, and a later one lets it
-run but drops its result. This is done because a hold drops every read that has
-not yet reached a collar, so the MISR misses those reads and their slots carry
+run but drops its result. The controller does this because a hold drops every
+read that has not yet reached a collar, so the MISR misses those reads and their slots carry
 MISR bits, and a good ROM would otherwise end FAIL. The plan of record did not
 cover this case. From ``t + L`` on the check counts, and the ROMs end PASS or
 FAIL. A failing check whose FIFO entry fills the FIFO under STOP_ON_FAIL also
