@@ -1758,11 +1758,12 @@ ABORTED. From the cycle after the controller sees the stop, it drops every fail
 that an R32 batch returns, which is then neither logged nor counted. A stop
 before the SIGCHECK's issue keeps it from being issued, and a later one lets it
 run but drops its result. The controller does this because a hold drops every
-read that has not yet reached a collar, so the MISR misses those reads and their slots carry
-MISR bits, and a good ROM would otherwise end FAIL. The plan of record did not
-cover this case. From ``t + L`` on the check counts, and the ROMs end PASS or
-FAIL. A failing check whose FIFO entry fills the FIFO under STOP_ON_FAIL also
-counts, and the batch then ends as any stop-on-fail stop does.
+read that has not yet reached a collar, so the MISR misses those reads and their
+slots carry MISR bits, and a good ROM would otherwise end FAIL. The plan of
+record did not cover this case. From ``t + L`` on the check counts, and the ROMs
+end PASS or FAIL. A failing check whose FIFO entry fills the FIFO under
+STOP_ON_FAIL also counts, and the batch then ends as any stop-on-fail stop
+does.
 
 Diagnosis of a ROM uses STOP_AT and the readout. STOP_AT names a read of ROM
 read by ELEMENT (0 or 1), OP 0 and its logical ADDRESS. The engine stops after
