@@ -127,7 +127,9 @@ The interface is specified in `doc/interface.rst`. The test plan is
 
 Both tops have the R32 port group (`fr32_*`, `mr32_*`) after the S32 group. It
 is sized by the number of ROMs, with one field kept in a build without a ROM,
-whose outputs are 0 and whose inputs are ignored.
+whose outputs are 0 and whose inputs are ignored. The testbench also builds the
+reduced file lists without the ROM cluster (`build/sim_norom/Vtb` and
+`build/simlean_norom/Vtb`), for the tests of an absent controller only.
 
 If you integrate a ROM, you give the top its expected signature in the
 2048-bit parameter `ROM_SIGNATURE`, whose field `k` (bits `32k+31:32k`) belongs
@@ -435,12 +437,6 @@ Each line gives an open point and its reason.
   tests planned in `doc/verification.rst`, the ROM read test time, the ROM
   collar's area, the ROM units' mutant rows and coverage, and the reduced
   layouts with the ROM cluster are not yet given here.
-- The absent-controller tests (`absent_controller_apb`, `_tap`, `_wsp` and
-  their Lean forms) reach the register block of a controller that the build
-  lacks. The reduced builds now have four clusters like the default builds,
-  so no shipped build lacks a controller for them, and they are listed as
-  known failing in `dv/tests/known_failing.txt`. They need a simulation build
-  with fewer than four clusters.
 - The BIRA misses a map in which a new spare forms a forbidden pair with a used
   spare that could move to another physical spare. It repairs 99.65% of the S72
   and 99.55% of the T128 maps with spare defects, the second one miss above the
