@@ -380,8 +380,8 @@ Each line gives an open point and its reason.
 - The seven Lean forms of the end-of-run hold sweep (`lean_hold_sweep_end_*`)
   were listed as known failing in version 1.0 with its later changes, for a
   fault of the test: it set up and started each run with register writes over
-  APB, which the Lean build lacks. They now reach the registers over WDR_REG
-  and are no longer listed, and their results are not yet given here. The Full
+  APB, which the Lean build lacks. They now reach the registers over WDR_REG,
+  and their results on this RTL are not yet given here. The Full
   forms pass, and on the RTL before the engine ended a batch early for a stop
   that meets an op in the spine, they found a faulty T128 ending PASS for a
   hold one cycle before to one cycle after the last read's issue.
