@@ -670,10 +670,10 @@ Scenario and script files are in ``dv/tests/cases``.
        check's FIFO entry, and the good ROM, which ends PASS
    * - ``rom_iso_reset_rst``, ``rom_iso_reset_trst``, ``rom_iso_reset_wrstn``
      - each reset alone in mid-run of the ROM with functional reads every
-       cycle, then a start right after it: after ``rst_n`` the run is lost, the
-       ROM free and the start accepted, and after ``trst_n`` or WRSTN the run
-       goes on to PASS and the start is refused with RUN_ERR 1, followed in
-       both cases by a run that passes
+       cycle, then a start right after it. After ``rst_n`` the run is lost, the
+       ROM free and the start accepted. After ``trst_n`` or WRSTN the run goes
+       on to PASS and the start is refused with RUN_ERR 1. A run that passes
+       follows in both cases
    * - ``rom_iso_hold_safe``, ``rom_iso_hold_clamp``, ``rom_iso_hold_intest``
      - each wrapper hold on the ROM cluster arriving in mid-run, over the TAP
        and then over the cluster's WSP, with functional reads every cycle, the
