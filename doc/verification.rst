@@ -1421,6 +1421,9 @@ releases the ``tck`` side and, at a falling ``clk`` edge, the core.
    * - MATS+ with bit 5 of word ``0x2A`` stuck at 1
      - result FAIL, IRQ_STATUS.FAIL, one diagnosis entry (element 1, op 0,
        address ``0x2A``, collar 0)
+   * - the unused R32 port group, its inputs at 0 in reset and then at ones
+     - ``fr32_rdata``, ``mr32_me``, ``mr32_cken`` and ``mr32_addr`` at 0 in
+       reset and after the runs, ``mr32_me`` and ``mr32_cken`` never unknown
 
 Outside reset, ``tdo`` and ``wsp_wso`` show whichever register is shifted, and
 WDR_REG is not reset, so these two are checked in reset only. ``prdata`` has no

@@ -179,7 +179,7 @@ holds one of the runner's job slots for each (`jobs=` in `dv/tests/list.txt`).
 | `make bira` | the repair-analysis unit testbench on two sets of 2,000 repairable maps per shape and the special maps, with both BIRA figures and every miss |
 | `make synth` | area per unit and per collar from a run that keeps the hierarchy, then the flattened netlists of the layout flow's synthesis before and after OpenROAD's `repair_design`: the buffered Full area against the target, the Lean areas, and setup and hold per clock at the slow corner with ideal clocks, and last the area per collar of every shape, the ROM collar included, from a hierarchical run of the Full reduced build |
 | `make pnr` | the OpenROAD flow on the Full and then the Lean reduced build (one memory per shape, the ROM cluster included) through detailed route, and a report per layout of cells, area, utilization, setup and hold slack per clock at both corners on the extracted layout, router DRC violations, unrouted nets, antenna violations by net, and the minimum and maximum delay of every port; `make pnr-full_reduced` and `make pnr-lean_reduced` lay out one build, and `make pnr-report-full_reduced` and `make pnr-report-lean_reduced` report an existing layout again |
-| `make gls` | the layout flow's netlist of each default build simulated in Icarus from X: reset, control outputs known, TAP, registers and a MATS+ run with and without a fault; it shares the flow synthesis in `build/flow_synth_full` and `build/flow_synth_lean` with `make synth` |
+| `make gls` | the layout flow's netlist of each default build simulated in Icarus from X: reset, control outputs known, TAP, registers, a MATS+ run with and without a fault, and the unused R32 port group at 0 with its inputs driven to ones; it shares the flow synthesis in `build/flow_synth_full` and `build/flow_synth_lean` with `make synth` |
 
 `PNR_XP_CELLS=1` on the command line of `make synth`, `make pnr` or `make gls`
 allows the platform's xp drive strengths, which are otherwise excluded (see the
@@ -375,8 +375,9 @@ Each line gives an open point and its reason.
   a run start as `(q | a) & !(q & b)`, which is 0 in silicon but stays X in a
   four-valued simulation that starts from X, and every later error follows
   from it. Either power-up value of that flop alone makes the Full run pass.
-  Resetting the fetch pointer (about 2 um2 over four controllers) would
-  remove the pessimism; it is not yet done.
+  The fetch pointer now has a reset, and so has the op index of the lag
+  counter (`wm_lag`), which a gate-level run from X could not clear either.
+  `make gls PNR_XP_CELLS=1` has not been run again on this RTL here.
 - The seven Lean forms of the end-of-run hold sweep (`lean_hold_sweep_end_*`)
   were listed as known failing in version 1.0 with its later changes, for a
   fault of the test: it set up and started each run with register writes over
