@@ -8,6 +8,9 @@ import sys
 import tempfile
 from dataclasses import dataclass
 
+import march
+import shapes
+
 # Shape R32
 WORDS = 2048
 BITS = 32
@@ -355,10 +358,294 @@ def define_text(image):
                       ""])
 
 
+# Top-level test cases
+TOP_FILE = "rom_top.txt"
+TOP_SEED = 3206
+TOP_FAULTS_PER_KIND = 2
+TOP_DRAWS = 64
+BISECT_CASES = ("cell", "decor")
+
+# Diagnosis entry of a failing signature check: the element after the last one,
+# op 0, address 0
+CHECK_ELEMENT = ELEMENTS
+CHECK_OP = 0
+CHECK_ADDRESS = 0
+
+# Reduced build: S72, T128, S32 and R32 memories 0 to 3, one controller each
+ROM_MEMORY = 3
+ROM_CONTROLLER = 3
+ROM_ALGORITHM = 4
+CONTROLLERS = 4
+SRAM_ALGORITHMS = (0, 1, 2, 3)
+STORE_FIRST = 32
+STORE_SIZE = 24
+RUN_ERR_ALGO = 4
+NOT_RUN, PASS, FAIL, ABORTED = 0, 1, 2, 5
+
+# Aliasing faults among the draws, listed and never used as fail cases
+def aliasing(image, fault, good_signature):
+    outcome = run(image, [fault])
+    return outcome.changed and outcome.signature == good_signature
+
+
+def top_fault_cases(image, rng, good_signature):
+    """Faults per test: value-changing, non-aliasing faults and the faults that change nothing."""
+    cases = {}
+    skipped = []
+    padding_row = (WORDS - IMAGE_PADDING) >> SELECT_BITS
+    for kind in KINDS:
+        chosen = []
+        for value in ((0, 1) if kind == IO else (None,)):
+            found = 0
+            for _ in range(TOP_DRAWS):
+                fault = random_fault(kind, rng)
+                if value is not None and fault.value != value:
+                    continue
+                if not run(image, [fault]).changed:
+                    continue
+                if aliasing(image, fault, good_signature):
+                    skipped.append(fault)
+                    continue
+                chosen.append(fault)
+                found += 1
+                if found == TOP_FAULTS_PER_KIND:
+                    break
+            if found < TOP_FAULTS_PER_KIND:
+                raise ValueError("too few %s faults that change a read value" % kind)
+        if kind == WORDLINE:
+            chosen.append(RomFault(WORDLINE, padding_row + 1))
+        if kind == DECNONE:
+            chosen.append(RomFault(DECNONE, WORDS - 3))
+        if kind == DECMAP:
+            chosen.append(RomFault(DECMAP, WORDS - 5, 0, 0, WORDS - 9))
+        cases[kind.lower()] = chosen
+    return cases, skipped
+
+
+def bisect_probes(good, faulty):
+    """Reads named by STOP_AT when software bisects to the first changed partial signature."""
+    good_partials = partial_signatures(good)
+    faulty_partials = partial_signatures(faulty)
+    low, high = 0, len(READS) - 1
+    probes = []
+    while low < high:
+        middle = (low + high) // 2
+        differs = faulty_partials[middle] != good_partials[middle]
+        probes.append((READS[middle], faulty_partials[middle], differs))
+        if differs:
+            high = middle
+        else:
+            low = middle + 1
+    return probes, low
+
+
+def stop_none_settings():
+    """STOP_AT values that name no read of ROM read: (element, address, op)."""
+    return [(0, 0x123, 1), (1, 0x000, 7), (CHECK_ELEMENT, CHECK_ADDRESS, CHECK_OP),
+            (CHECK_ELEMENT + 1, 0x7FF, 0), (31, 0x000, 0)]
+
+
+def start_refusal(configs, selected):
+    """RUN_ERR of a start, 0 when accepted: CFG.ALGO is checked for every controller
+    with a selected memory. An R32 controller takes ROM read with the fast-row order
+    and the solid background only, and no SRAM controller takes ROM read."""
+    for controller in range(CONTROLLERS):
+        if not selected & (1 << controller):
+            continue
+        algorithm, order, background = configs[controller]
+        if controller == ROM_CONTROLLER:
+            valid = algorithm == ROM_ALGORITHM and order == 0 and background == 0
+        else:
+            valid = algorithm in SRAM_ALGORITHMS or STORE_FIRST <= algorithm < STORE_FIRST + STORE_SIZE
+        if not valid:
+            return RUN_ERR_ALGO
+    return 0
+
+
+def refusal_cases():
+    """Starts of rom_refused as (name, configs, selected mask)."""
+    base = {0: (0, 0, 0), 1: (0, 1, 1), 2: (0, 2, 3), 3: (ROM_ALGORITHM, 0, 0)}
+    rom_only = 1 << ROM_MEMORY
+    everything = (1 << CONTROLLERS) - 1
+    cases = [("all_accepted", dict(base), everything)]
+
+    def with_config(controller, config):
+        configs = dict(base)
+        configs[controller] = config
+        return configs
+
+    for algorithm in (0, 1, 2, 3, 5, 31):
+        cases.append(("rom_algo_%d" % algorithm, with_config(3, (algorithm, 0, 0)), rom_only))
+    for element in (0, 1, 23):
+        cases.append(("rom_program_%d" % element,
+                      with_config(3, (STORE_FIRST + element, 0, 0)), rom_only))
+    cases.append(("rom_algo_63", with_config(3, (63, 0, 0)), rom_only))
+    for background in (1, 2, 3):
+        cases.append(("rom_background_%d" % background,
+                      with_config(3, (ROM_ALGORITHM, 0, background)), rom_only))
+    for order in (1, 2, 3):
+        cases.append(("rom_order_%d" % order, with_config(3, (ROM_ALGORITHM, order, 0)),
+                      rom_only))
+    for controller in range(3):
+        cases.append(("rom_read_on_%d" % controller,
+                      with_config(controller, (ROM_ALGORITHM, 0, 0)), 1 << controller))
+        cases.append(("rom_read_on_%d_beside_rom" % controller,
+                      with_config(controller, (ROM_ALGORITHM, 0, 0)), everything))
+    cases.append(("rom_order_beside_sram", with_config(3, (ROM_ALGORITHM, 1, 0)), everything))
+
+    # Accepted starts beside them
+    cases.append(("rom_unselected_bad_algo", with_config(3, (1, 0, 0)), everything & ~rom_only))
+    configs = with_config(0, (ROM_ALGORITHM, 0, 0))
+    configs[1] = (ROM_ALGORITHM, 0, 0)
+    cases.append(("sram_unselected_rom_read", configs, rom_only | (1 << 2)))
+    cases.append(("rom_alone_accepted", dict(base), rom_only))
+    return cases
+
+
+def budget_runs():
+    """Runs of rom_budget as (budget, weights, algorithms)."""
+    return [(7, {0: 5, 1: 3, 2: 3, 3: 2}, {0: 0, 1: 0, 2: 0, 3: ROM_ALGORITHM}),
+            (7, {0: 5, 1: 2, 2: 3, 3: 4}, {0: 0, 1: 0, 2: 0, 3: ROM_ALGORITHM})]
+
+
+BUDGET_MARGIN = 500
+BATCH_OVERHEAD = 40
+
+
+def batch_cycles(controller, algorithm):
+    if controller == ROM_CONTROLLER:
+        return TIME_BOUND
+    shape = (shapes.S72, shapes.T128, shapes.S32)[controller]
+    return march.time_bound(shape, march.program_elements(algorithm))
+
+
+def budget_schedule(budget, weights, algorithms):
+    """Admission cycle and end of each memory, one memory per controller.
+
+    The admission slot rotates over the controllers from controller 0, one
+    admission per cycle, and a memory is admitted while the weight under test
+    plus its own stays within the budget. Durations are the test-time bounds
+    plus a fixed overhead, so the generator refuses a pair of memories whose
+    overlap could change with a shift of less than BUDGET_MARGIN cycles.
+    """
+    duration = {m: batch_cycles(m, algorithms[m]) + BATCH_OVERHEAD for m in range(CONTROLLERS)}
+    waiting = set(range(CONTROLLERS))
+    start = {}
+    cycle = 0
+    while waiting:
+        controller = cycle % CONTROLLERS
+        load = sum(weights[m] for m in start if cycle < start[m] + duration[m])
+        if controller in waiting and load + weights[controller] <= budget:
+            start[controller] = cycle
+            waiting.discard(controller)
+        cycle += 1
+        if cycle > 10 ** 6:
+            raise ValueError("budget schedule does not end")
+    end = {m: start[m] + duration[m] for m in start}
+
+    # A memory admitted at another's release never overlaps it
+    for a in range(CONTROLLERS):
+        for b in range(CONTROLLERS):
+            if a == b:
+                continue
+            gap = start[a] - end[b]
+            if 0 <= gap <= CONTROLLERS:
+                continue
+            if abs(gap) < BUDGET_MARGIN:
+                raise ValueError("memories %d and %d overlap by %d cycles only" % (a, b, gap))
+    return start, end
+
+
+def top_text(image):
+    rng = random.Random(TOP_SEED)
+    good = read_values(image)
+    good_signature = signature(good)
+    last = READS[-1]
+    lines = [BANNER,
+             "# top-level ROM tests on the %s, seed %d, faults drawn with seed %d"
+             % (IMAGE_TITLE, IMAGE_SEED, TOP_SEED),
+             "# signature SIGNATURE, bound CYCLES, reads COUNT, memory GLOBAL_INDEX CONTROLLER",
+             "# check ELEMENT OP ADDRESS: diagnosis entry of a failing signature check",
+             "# last ELEMENT ADDRESS: last read of the down element",
+             "# fault TEST RESULT SIGNATURE FIRST_INDEX FIRST_ELEMENT FIRST_ADDRESS, then its rfault line",
+             "# alias TEST, then its rfault line: a drawn fault whose signature aliases, not used",
+             "# bisect NAME FIRST_INDEX FIRST_ELEMENT FIRST_ADDRESS, then its rfault line, then",
+             "#   probe INDEX ELEMENT ADDRESS PARTIAL DIFFERS for each STOP_AT of the bisection",
+             "# stopnone ELEMENT ADDRESS OP: STOP_AT naming no read",
+             "# start NAME SELECT RUN_ERR, then cfg CONTROLLER ALGO ORDER BACKGROUND lines and end",
+             "# budget RUN BUDGET, weight RUN MEMORY WEIGHT, algo RUN CONTROLLER ALGO,",
+             "#   together RUN A B and apart RUN A B for memories under test at once or never",
+             "signature %08x" % good_signature,
+             "bound %d" % TIME_BOUND,
+             "reads %d" % len(READS),
+             "memory %d %d" % (ROM_MEMORY, ROM_CONTROLLER),
+             "check %d %d %03x" % (CHECK_ELEMENT, CHECK_OP, CHECK_ADDRESS),
+             "last %d %03x" % (last.element, last.address)]
+
+    # Fault classes
+    cases, skipped = top_fault_cases(image, rng, good_signature)
+    for name in sorted(cases):
+        for fault in cases[name]:
+            outcome = run(image, [fault], good)
+            if outcome.changed:
+                first = READS[outcome.first]
+                lines.append("fault %s %d %08x %d %d %03x" % (name, FAIL, outcome.signature,
+                                                              first.index, first.element,
+                                                              first.address))
+            else:
+                lines.append("fault %s %d %08x -1 0 000" % (name, PASS, outcome.signature))
+            lines.append(fault.line())
+    for fault in skipped:
+        lines.append("alias %s" % fault.kind.lower())
+        lines.append(fault.line())
+
+    # Bisection
+    for name in BISECT_CASES:
+        fault = cases[name][0]
+        faulty = read_values(faulty_words(image, [fault]))
+        probes, found = bisect_probes(good, faulty)
+        outcome = run(image, [fault], good)
+        if found != outcome.first:
+            raise ValueError("bisection of %s ends at read %d, first change at %d"
+                             % (fault.describe(), found, outcome.first))
+        lines.append("bisect %s %d %d %03x" % (name, found, READS[found].element,
+                                               READS[found].address))
+        lines.append(fault.line())
+        for read, partial, differs in probes:
+            lines.append("probe %d %d %03x %08x %d" % (read.index, read.element, read.address,
+                                                       partial, differs))
+
+    # STOP_AT naming no read
+    for element, address, op in stop_none_settings():
+        if op == 0 and (element, address) in READ_INDEX:
+            raise ValueError("STOP_AT %d %03x %d names a read" % (element, address, op))
+        lines.append("stopnone %d %03x %d" % (element, address, op))
+
+    # Start refusals
+    for name, configs, selected in refusal_cases():
+        lines.append("start %s %x %d" % (name, selected, start_refusal(configs, selected)))
+        for controller in range(CONTROLLERS):
+            lines.append("cfg %d %d %d %d" % ((controller,) + configs[controller]))
+        lines.append("end")
+
+    # Power budget
+    for number, (budget, weights, algorithms) in enumerate(budget_runs()):
+        start, end = budget_schedule(budget, weights, algorithms)
+        lines.append("budget %d %d" % (number, budget))
+        for memory in range(CONTROLLERS):
+            lines.append("weight %d %d %d" % (number, memory, weights[memory]))
+            lines.append("algo %d %d %d" % (number, memory, algorithms[memory]))
+        for a in range(CONTROLLERS):
+            for b in range(a + 1, CONTROLLERS):
+                overlap = start[a] < end[b] and start[b] < end[a]
+                lines.append("%s %d %d %d" % ("together" if overlap else "apart", number, a, b))
+    return "\n".join(lines) + "\n"
+
+
 def all_files():
     image = make_image()
     return {IMAGE_FILE: image_text(image), EXPECTED_FILE: expected_text(image),
-            DEFINE_FILE: define_text(image)}
+            DEFINE_FILE: define_text(image), TOP_FILE: top_text(image)}
 
 
 # Detection of single faults
