@@ -382,7 +382,8 @@ STORE_SIZE = 24
 RUN_ERR_ALGO = 4
 NOT_RUN, PASS, FAIL, ABORTED = 0, 1, 2, 5
 
-# Aliasing faults among the draws, listed and never used as fail cases
+
+# Aliasing faults among the draws are listed and never used as fail cases
 def aliasing(image, fault, good_signature):
     outcome = run(image, [fault])
     return outcome.changed and outcome.signature == good_signature

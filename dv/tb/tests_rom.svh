@@ -26,6 +26,7 @@ integer rom_last_address;
 integer rom_read_element[0:ROM_MAX_READS-1];
 integer rom_read_address[0:ROM_MAX_READS-1];
 logic [31:0] rom_read_partial[0:ROM_MAX_READS-1];
+logic [31:0] rom_word[0:ROM_MAX_READS-1];
 
 integer rom_fault_count;
 string rom_fault_test[0:ROM_MAX_CASES-1];
@@ -103,6 +104,7 @@ task automatic rom_load_expected();
       rom_read_element[a] = b;
       rom_read_address[a] = c;
       rom_read_partial[a] = partial;
+      rom_word[c%ROM_MAX_READS] = word;
       read_lines = read_lines + 1;
     end
   $fclose(fd);
@@ -509,6 +511,23 @@ task automatic rom_stop_readout(input integer ordinal, output logic [31:0] misr)
   check_eq("test_active after the stop", test_active, '0);
 endtask
 
+// Functional reads of the ROM outside test; data is sampled in the cycle after the request
+task automatic rom_func_check(input string what, input integer count);
+  logic [31:0] seen;
+  integer i;
+  integer address;
+  for (i = 0; i < count; i = i + 1) begin
+    address = i == 0 ? 0 : i == 1 ? (1 << R32_AW) - 1 : $urandom % (1 << R32_AW);
+    @(negedge clk);
+    fr32_me[0] = 1'b1;
+    fr32_addr[R32_AW-1:0] = address[R32_AW-1:0];
+    @(negedge clk);
+    fr32_me[0] = 1'b0;
+    seen = fr32_rdata[R32_DW-1:0];
+    check_eq($sformatf("%s: functional ROM read of %03h", what, address), seen, rom_word[address]);
+  end
+endtask
+
 task automatic rom_begin();
   bist_use_path();
   rom_load_expected();
@@ -521,8 +540,10 @@ task automatic test_rom_pass();
   integer g;
   rom_begin();
   if (!rom_loaded) return;
+  rom_func_check("before the run", 8);
   note($sformatf("ROM read on memory %0d with the good image", rom_memory));
   rom_full_run("good image", RES_PASS, 1'b0, 0, 0, 0, 1'b1);
+  rom_func_check("after the run", 8);
   for (g = 0; g < NM; g = g + 1) if (g != rom_memory) rom_check_result(g, RES_NOT_RUN);
   rom_model_errors();
 endtask
