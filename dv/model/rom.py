@@ -752,6 +752,39 @@ def check_files(folder, files):
     return stale
 
 
+# Reduced builds and their ROM memory, by global index
+PARAMS = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl")
+PARAM_FILES = ("full_reduced.params", "lean_reduced.params")
+PARAM_ROM_INDEX = 3
+
+
+def params_signature(path, index):
+    """Signature of memory index in a parameter file's ROM_SIGNATURE vector, or None."""
+    with open(path) as handle:
+        for line in handle:
+            name, _, value = line.strip().partition("=")
+            if name != "ROM_SIGNATURE":
+                continue
+            width, _, digits = value.partition("'h")
+            vector = int(digits.replace("_", ""), 16)
+            if int(width) != 64 * BITS:
+                return None
+            return (vector >> (BITS * index)) & WORD_MASK
+    return None
+
+
+def check_params(image):
+    wanted = signature(read_values(image))
+    wrong = []
+    for name in PARAM_FILES:
+        found = params_signature(os.path.join(PARAMS, name), PARAM_ROM_INDEX)
+        if found != wanted:
+            print("%s: memory %d signature %s, model %08x" % (
+                name, PARAM_ROM_INDEX, "missing" if found is None else "%08x" % found, wanted))
+            wrong.append(name)
+    return wrong
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--check", action="store_true",
@@ -774,10 +807,13 @@ def main():
     stale = check_files(arguments.out, files)
     for name in stale:
         print("differs: %s" % name)
+    print("checking the ROM signature in the reduced parameter files")
+    stale += check_params(make_image())
     if stale:
         print("FAIL: committed ROM files are stale")
         return 1
-    print("PASS: %d committed ROM files match the model" % len(files))
+    print("PASS: %d committed ROM files and %d parameter files match the model" % (
+        len(files), len(PARAM_FILES)))
     return 0
 
 
