@@ -464,9 +464,10 @@ module wm_cover_core #(
   localparam logic [3:0] ROM_CLUSTERS = rom_clusters();
 
   // Keep the last clock's busy flags, because a reset clears them at its own edge
-  logic rom_busy_seen;
+  // Start the copy at 0, so that the first reset of a test is not counted from a random value.
+  logic rom_busy_seen = 1'b0;
 
-  always @(posedge clk) rom_busy_seen <= |(sched_busy & ROM_CLUSTERS);
+  always @(posedge clk) rom_busy_seen <= rst_n && |(sched_busy & ROM_CLUSTERS);
 
   localparam logic [6:0] FUSE_WORDS = 7'd64;
 
