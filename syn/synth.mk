@@ -3,7 +3,7 @@
 
 SYNTH_VARIANTS := full lean
 FLOW_SYNTH_DIR := build/flow_synth_
-PNR_XP_CELLS ?= 0
+PNR_XP_CELLS ?= 1
 PYTHON ?= python3
 
 .PHONY: synth synth-flat synth-full_reduced $(SYNTH_VARIANTS:%=synth-%)

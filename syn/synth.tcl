@@ -32,10 +32,10 @@ foreach lib $libs {
   lappend liberty_args -liberty $lib
 }
 
-# Same cells left out as in the layout flow, with the xp drive strengths only under
-# PNR_XP_CELLS=1
+# Same cells left out as in the layout flow, the xp drive strengths too under
+# PNR_XP_CELLS=0
 set patterns {*x1p*_ASAP7*}
-if {![info exists ::env(PNR_XP_CELLS)] || $::env(PNR_XP_CELLS) ne "1"} {
+if {[info exists ::env(PNR_XP_CELLS)] && $::env(PNR_XP_CELLS) eq "0"} {
   lappend patterns *xp*_ASAP7*
 }
 lappend patterns SDF* ICG*

@@ -21,9 +21,9 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 export ABC_AREA = 1
 
-# The xp drive strengths stay excluded until a routed layout with them is clean and meets
-# timing at both corners. PNR_XP_CELLS=1 allows them for such a trial.
-PNR_XP_CELLS ?= 0
+# The xp drive strengths are used, as the routed layouts of both reduced builds with them
+# are clean and meet timing at both corners. PNR_XP_CELLS=0 leaves them out.
+PNR_XP_CELLS ?= 1
 ifeq ($(PNR_XP_CELLS),1)
 override export DONT_USE_CELLS = *x1p*_ASAP7* SDF* ICG* DFFHQx4_ASAP7_75t_R
 else
