@@ -28,9 +28,14 @@ integer drain_memory;
 integer drain_stages;
 string drain_fault_file;
 
+// Lean reaches its registers through WDR_REG of another cluster's WSP
+integer drain_register_cluster;
+
 // Event cycles seen at the clk edge
 bit drain_armed;
 longint drain_last_read;
+longint drain_last_op;
+longint drain_active;
 longint drain_done;
 longint drain_update;
 time drain_update_mark;
@@ -38,10 +43,53 @@ time drain_update_mark;
 always @(posedge clk) begin : drain_watch
   if (drain_armed) begin
     if (m128_re[mem_local(drain_memory)] === 1'b1 && test_active[drain_memory] === 1'b1) drain_last_read = cycle;
+    if ((m128_re[mem_local(drain_memory)] === 1'b1 || m128_we[mem_local(drain_memory)] === 1'b1) &&
+        test_active[drain_memory] === 1'b1)
+      drain_last_op = cycle;
+    if (drain_active < 0 && test_active[drain_memory] === 1'b1) drain_active = cycle;
     if (drain_done < 0 && irq === 1'b1) drain_done = cycle;
     if (drain_update < 0 && update_time != drain_update_mark) drain_update = cycle;
   end
 end
+
+// tck of the Lean form. Every register access and hold scan of Lean runs on tck,
+// so the low phase of one tck cycle is stretched by whole clk periods to move the
+// scans against clk. The specification allows tck to stop at any time.
+bit drain_tck_own = 1'b0;
+integer drain_tck_stretch = 0;
+
+initial begin : drain_tck_generator
+  wait (drain_tck_own);
+  forever begin
+    #(TCK_HALF + drain_tck_stretch * CLK_PERIOD);
+    drain_tck_stretch = 0;
+    openocd_tck = 1'b1;
+    #(TCK_HALF);
+    openocd_tck = 1'b0;
+  end
+end
+
+// Take tck over at a falling edge, keeping its phase
+task automatic drain_tck_take();
+  @(negedge tck);
+  openocd_tck = 1'b0;
+  openocd_mode = 1'b1;
+  drain_tck_own = 1'b1;
+endtask
+
+// Return at the rising tck edge that falls in clk cycle `target`
+task automatic drain_tck_align(input longint target);
+  longint ahead;
+  @(posedge tck);
+  ahead = target - cycle;
+  if (ahead < 9) begin
+    fail($sformatf("launch at cycle %0d is closer than one tck period to cycle %0d", target, cycle));
+    return;
+  end
+  drain_tck_stretch = ahead % 9;
+  repeat (ahead / 9) @(posedge tck);
+  if (cycle != target) fail($sformatf("tck edge in cycle %0d, aimed at %0d", cycle, target));
+endtask
 
 function automatic string drain_kind_name(input integer kind);
   case (kind)
@@ -130,13 +178,45 @@ endtask
 // Reset, inject or clear the fault and set up MATS+ on the one memory
 task automatic drain_prepare(input bit faulty, input bit tap);
   logic [MAX_CLUSTERS-1:0] captured;
+  logic [31:0] word;
   reset_all();
   if (faulty) mem_load_faults(drain_memory, drain_fault_file);
   else mem_clear_all_faults();
-  bist_set_controller(drain_cluster, ALGO_MATS_PLUS, ORDER_FAST_ROW, BG_SOLID);
-  bist_select(64'd1 << drain_memory);
+
+  // Over WDR_REG an access takes about 100 tck cycles, so write only CFG and the
+  // registers that differ from their reset values
+  if (LEAN) begin
+    wsp_regacc_select(drain_register_cluster);
+    word = '0;
+    word[CFG_ALGO_LSB+:ALGO_W] = ALGO_MATS_PLUS;
+    word[CFG_ORDER_LSB+:2] = ORDER_FAST_ROW;
+    word[CFG_BG_LSB+:2] = BG_SOLID;
+    bist_write(controller_register(drain_cluster, CREG_CFG), word);
+    bist_write(REG_RUN_SEL0 + drain_memory / 32, 32'd1 << (drain_memory % 32));
+  end else begin
+    bist_set_controller(drain_cluster, ALGO_MATS_PLUS, ORDER_FAST_ROW, BG_SOLID);
+    bist_select(64'd1 << drain_memory);
+  end
   bist_write(REG_IRQ_ENABLE, 32'd1 << (IRQ_DONE_LSB + drain_cluster));
   if (tap) tap_segsel(1 << drain_cluster, captured);
+endtask
+
+// Lean start: one WDR_REG write of RUN_CTRL.START. The start cycle is the rise
+// of the memory's test_active, which the write's own delay does not move.
+task automatic drain_lean_start(output longint start_cycle);
+  logic [31:0] data;
+  bit error;
+  drain_last_read = -1;
+  drain_last_op = -1;
+  drain_active = -1;
+  drain_done = -1;
+  drain_update = -1;
+  drain_update_mark = update_time;
+  drain_armed = 1'b1;
+  bist_access(1'b1, REG_RUN_CTRL, 32'h1, data, error);
+  if (error) fail("start refused");
+  start_cycle = drain_active;
+  if (drain_active < 0) fail("test_active did not rise by the end of the start write");
 endtask
 
 // Start p clk cycles after a tck edge, so the hold scans can land on any cycle
@@ -170,7 +250,8 @@ task automatic drain_reference(input bit faulty, output longint issue_delay, out
   time anchor;
   longint start_cycle;
   drain_prepare(faulty, 1'b0);
-  drain_start(0, anchor, start_cycle);
+  if (LEAN) drain_lean_start(start_cycle);
+  else drain_start(0, anchor, start_cycle);
   drain_finish(result);
   issue_delay = drain_last_read - drain_stages - start_cycle;
   done_delay = drain_done - drain_last_read + drain_stages;
@@ -230,6 +311,86 @@ task automatic drain_abort_run(input bit faulty, input longint launch_delay, inp
   drain_finish(result);
 endtask
 
+// One Lean run ended by a hold or an abort scan launched at a rising tck edge
+// `launch_delay` cycles after the start. It returns the cycle of the update edge
+// and the cycle after the last test op issued, both counted from the launch.
+task automatic drain_lean_run(input integer kind, input bit faulty, input longint launch_delay,
+                              output longint update_delay, output longint stop_delay, output longint start_cycle,
+                              output [3:0] result);
+  logic [31:0] data;
+  longint launch;
+  bit error;
+  bit tap;
+  tap = kind == DRAIN_SAFE_TAP || kind == DRAIN_CLAMP_TAP || kind == DRAIN_INTEST_TAP;
+  drain_prepare(faulty, tap);
+  drain_lean_start(start_cycle);
+
+  // Launch on the aimed tck edge
+  drain_tck_align(start_cycle + launch_delay);
+  launch = cycle;
+  drain_update = -1;
+  drain_update_mark = update_time;
+  if (kind == DRAIN_ABORT) begin
+    bist_access(1'b1, REG_RUN_CTRL, 32'd1 << (RUN_CTRL_ABORT_LSB + drain_cluster), data, error);
+    if (error) fail("abort write answered with ERROR");
+  end else begin
+    drain_wir(kind, drain_instruction(kind));
+    clk_wait(DRAIN_HOLD_CYCLES);
+    drain_wir(kind, WIR_BYPASS);
+  end
+  drain_finish(result);
+  if (drain_update < 0) fail("no update edge seen after the launch");
+  update_delay = drain_update - launch;
+  stop_delay = drain_last_op - drain_stages + 1 - launch;
+endtask
+
+// Lean sweep. A hold's offset is that of its update edge, as in Full. An
+// abort's offset is the first cycle in which the engine issues no op, counted
+// from the last read issue, and is extrapolated past the end of the run from
+// the calibration. From offset 1 on the last read was issued and drains.
+task automatic drain_lean_sweep(input integer kind, input longint issue_delay, input longint done_delay);
+  longint target;
+  longint launch_delay;
+  longint update_delay;
+  longint update_again;
+  longint stop_delay;
+  longint stop_again;
+  longint stop_offset;
+  longint start_cycle;
+  longint offset;
+  longint measured;
+  longint unused;
+  logic [3:0] faulty_result;
+  logic [3:0] good_result;
+
+  // Calibrate the scan's delay, twice, at two points in mid-run
+  note($sformatf("%s: calibration", drain_kind_name(kind)));
+  drain_lean_run(kind, 1'b0, issue_delay / 2, update_delay, stop_delay, start_cycle, good_result);
+  check_eq($sformatf("%s in mid-run on the good memory", drain_kind_name(kind)), good_result, RES_ABORTED);
+  drain_lean_run(kind, 1'b0, issue_delay / 2 + 5, update_again, stop_again, start_cycle, good_result);
+  check_eq($sformatf("%s in mid-run on the good memory", drain_kind_name(kind)), good_result, RES_ABORTED);
+  stop_offset = stop_delay - update_delay;
+  note($sformatf("%s: update edge %0d cycles after the launch", drain_kind_name(kind), update_delay));
+  if (kind == DRAIN_ABORT) note($sformatf("abort: first cycle without an op %0d cycles after the update", stop_offset));
+  if (update_again != update_delay) fail($sformatf("update delay %0d, then %0d", update_delay, update_again));
+  if (kind == DRAIN_ABORT && stop_again - update_again != stop_offset)
+    fail($sformatf("abort took effect %0d cycles after the update, then %0d", stop_offset, stop_again - update_again));
+
+  // Sweep from before the last read to past the end of the run
+  for (target = -DRAIN_BEFORE; target <= done_delay + DRAIN_AFTER; target = target + 1) begin
+    launch_delay = issue_delay + target - update_delay - (kind == DRAIN_ABORT ? stop_offset : 0);
+    drain_lean_run(kind, 1'b1, launch_delay, measured, unused, start_cycle, faulty_result);
+    offset = launch_delay + measured - issue_delay + (kind == DRAIN_ABORT ? stop_offset : 0);
+    drain_lean_run(kind, 1'b0, launch_delay, measured, unused, start_cycle, good_result);
+    measured = launch_delay + measured - issue_delay + (kind == DRAIN_ABORT ? stop_offset : 0);
+    note($sformatf("%s at offset %0d: faulty %s, good %s", drain_kind_name(kind), offset,
+                   drain_result_name(faulty_result), drain_result_name(good_result)));
+    if (offset != target || measured != target)
+      fail($sformatf("%s: offset %0d aimed at, %0d and %0d reached", drain_kind_name(kind), target, offset, measured));
+    drain_judge(kind, offset, done_delay, faulty_result, good_result);
+  end
+endtask
+
 // Results the specification allows at an offset. A hold reaches the controller
 // two to three cycles after its update edge and the fail bit of the last read
 // returns L + 3 cycles after its issue. The cycles between are left open.
@@ -239,7 +400,7 @@ task automatic drain_judge(input integer kind, input longint offset, input longi
   longint first_fail;
   longint last_abort;
   hold = kind != DRAIN_ABORT;
-  last_abort = hold ? -4 : -2;
+  last_abort = hold ? -4 : LEAN ? 0 : -2;
   first_fail = hold ? drain_stages + 3 : 1;
   if (faulty_result == RES_PASS)
     fail($sformatf("%s at offset %0d: faulty memory ends PASS", drain_kind_name(kind), offset));
@@ -322,6 +483,13 @@ task automatic test_hold_sweep_end();
 
   drain_armed = 1'b0;
   drain_choose();
+  drain_register_cluster = drain_cluster == 0 ? 1 : 0;
+  if (LEAN) begin
+    bist_path = PATH_WSP;
+    bist_path_cluster = drain_register_cluster;
+    note($sformatf("registers through WDR_REG of cluster %0d over its WSP", drain_register_cluster));
+    drain_tck_take();
+  end
   note($sformatf("memory %0d, cluster %0d, %0d spine stages, stuck-at-0 at address 0x%0h bit %0d", drain_memory,
                  drain_cluster, drain_stages, DRAIN_FAULT_ADDRESS, DRAIN_FAULT_BIT));
 
@@ -347,7 +515,9 @@ task automatic test_hold_sweep_end();
   check_eq("last read issue of the good run", good_issue, issue_delay);
   check_eq("DONE of the good run", good_done, done_delay);
 
-  for (kind = first; kind <= last; kind = kind + 1) drain_sweep(kind, issue_delay, done_delay);
+  for (kind = first; kind <= last; kind = kind + 1)
+    if (LEAN) drain_lean_sweep(kind, issue_delay, done_delay);
+    else drain_sweep(kind, issue_delay, done_delay);
 endtask
 
 task automatic run_drain_test(input string name, output bit found);
