@@ -13,6 +13,13 @@ localparam integer DRAIN_FAULT_BIT = 77;
 localparam integer DRAIN_FAULT_ELEMENT = 2;
 localparam integer DRAIN_FAULT_OP = 0;
 
+// Faulty ROM of the ROM form: the reference model's cell case, which changes the
+// signature. A failing check is logged as element 2, op 0, address 0.
+localparam string DRAIN_ROM_FAULT_KIND = "CELL";
+localparam integer DRAIN_ROM_FAULT_ADDRESS = 'h1fc;
+localparam integer DRAIN_ROM_FAULT_BIT = 27;
+localparam integer DRAIN_ROM_CHECK_ELEMENT = 2;
+
 // Ways of ending the run early
 localparam integer DRAIN_SAFE_TAP = 0;
 localparam integer DRAIN_SAFE_WSP = 1;
@@ -23,6 +30,7 @@ localparam integer DRAIN_INTEST_WSP = 5;
 localparam integer DRAIN_ABORT = 6;
 localparam integer DRAIN_KINDS = 7;
 
+bit drain_rom = 1'b0;
 integer drain_cluster;
 integer drain_memory;
 integer drain_stages;
@@ -41,11 +49,17 @@ longint drain_update;
 time drain_update_mark;
 
 always @(posedge clk) begin : drain_watch
-  if (drain_armed) begin
+  if (drain_armed && !drain_rom) begin
     if (m128_re[mem_local(drain_memory)] === 1'b1 && test_active[drain_memory] === 1'b1) drain_last_read = cycle;
     if ((m128_re[mem_local(drain_memory)] === 1'b1 || m128_we[mem_local(drain_memory)] === 1'b1) &&
         test_active[drain_memory] === 1'b1)
       drain_last_op = cycle;
+  end
+  if (drain_armed) begin
+    if (mr32_me[mem_local(drain_memory)] === 1'b1 && test_active[drain_memory] === 1'b1 && drain_rom) begin
+      drain_last_read = cycle;
+      drain_last_op = cycle;
+    end
     if (drain_active < 0 && test_active[drain_memory] === 1'b1) drain_active = cycle;
     if (drain_done < 0 && irq === 1'b1) drain_done = cycle;
     if (drain_update < 0 && update_time != drain_update_mark) drain_update = cycle;
@@ -146,17 +160,19 @@ task automatic drain_wir(input integer kind, input [WIR_W-1:0] instruction);
   end
 endtask
 
-// Pick the T128 memory with the deepest spine
+// Pick the T128 memory, or the ROM, with the deepest spine
 task automatic drain_choose();
   integer c;
+  integer shape;
+  shape = drain_rom ? SHAPE_R32 : SHAPE_T128;
   drain_cluster = -1;
   for (c = 0; c < NC; c = c + 1)
-    if (wm_cl_shape(CL_SHAPE, c) == SHAPE_T128 && (drain_cluster < 0 || cluster_stages(c) > drain_stages)) begin
+    if (wm_cl_shape(CL_SHAPE, c) == shape && (drain_cluster < 0 || cluster_stages(c) > drain_stages)) begin
       drain_cluster = c;
       drain_stages = cluster_stages(c);
     end
   if (drain_cluster < 0) begin
-    fail("build has no T128 cluster");
+    fail($sformatf("build has no %s cluster", iso_either(drain_rom, "R32", "T128")));
     finish_test();
   end
   drain_memory = wm_cl_first(CL_MEMS, drain_cluster);
@@ -175,12 +191,17 @@ task automatic drain_write_fault_file(input string key);
   $fclose(fd);
 endtask
 
-// Reset, inject or clear the fault and set up MATS+ on the one memory
+// Reset, inject or clear the fault and set up MATS+, or ROM read, on the one memory
 task automatic drain_prepare(input bit faulty, input bit tap);
   logic [MAX_CLUSTERS-1:0] captured;
   logic [31:0] word;
+  logic [5:0] algorithm;
   reset_all();
-  if (faulty) mem_load_faults(drain_memory, drain_fault_file);
+  algorithm = drain_rom ? ALGO_ROM_READ : ALGO_MATS_PLUS;
+  if (drain_rom) begin
+    rom_clear_faults();
+    if (faulty) rom_inject(DRAIN_ROM_FAULT_KIND, DRAIN_ROM_FAULT_ADDRESS, DRAIN_ROM_FAULT_BIT, 0, 0);
+  end else if (faulty) mem_load_faults(drain_memory, drain_fault_file);
   else mem_clear_all_faults();
 
   // Over WDR_REG an access takes about 100 tck cycles, so write only CFG and the
@@ -188,13 +209,13 @@ task automatic drain_prepare(input bit faulty, input bit tap);
   if (LEAN) begin
     wsp_regacc_select(drain_register_cluster);
     word = '0;
-    word[CFG_ALGO_LSB+:ALGO_W] = ALGO_MATS_PLUS;
+    word[CFG_ALGO_LSB+:ALGO_W] = algorithm;
     word[CFG_ORDER_LSB+:2] = ORDER_FAST_ROW;
     word[CFG_BG_LSB+:2] = BG_SOLID;
     bist_write(controller_register(drain_cluster, CREG_CFG), word);
     bist_write(REG_RUN_SEL0 + drain_memory / 32, 32'd1 << (drain_memory % 32));
   end else begin
-    bist_set_controller(drain_cluster, ALGO_MATS_PLUS, ORDER_FAST_ROW, BG_SOLID);
+    bist_set_controller(drain_cluster, algorithm, ORDER_FAST_ROW, BG_SOLID);
     bist_select(64'd1 << drain_memory);
   end
   bist_write(REG_IRQ_ENABLE, 32'd1 << (IRQ_DONE_LSB + drain_cluster));
@@ -261,16 +282,19 @@ task automatic drain_reference(input bit faulty, output longint issue_delay, out
            faulty ? RES_FAIL : RES_PASS);
   if (drain_last_read < 0 || drain_done < 0) fail("no test read or no DONE seen in the reference run");
 
-  // Check that the last read alone finds the fault
+  // Check that the last read alone finds the fault, or on a ROM the check
   if (faulty) begin
     bist_read(controller_register(drain_cluster, CREG_DIAG_STATUS), data);
     check_eq("DIAG_STATUS.COUNT of the reference run", data[DSTAT_COUNT_LSB+:3], 3'd1);
     bist_read(controller_register(drain_cluster, CREG_DIAG_HEAD), data);
     word = '0;
     word[DIAG_VALID_BIT] = 1'b1;
-    word[DIAG_ADDR_LSB+:11] = DRAIN_FAULT_ADDRESS;
-    word[DIAG_ELEM_LSB+:5] = DRAIN_FAULT_ELEMENT;
-    word[DIAG_OP_LSB+:3] = DRAIN_FAULT_OP;
+    if (drain_rom) word[DIAG_ELEM_LSB+:5] = DRAIN_ROM_CHECK_ELEMENT;
+    else begin
+      word[DIAG_ADDR_LSB+:11] = DRAIN_FAULT_ADDRESS;
+      word[DIAG_ELEM_LSB+:5] = DRAIN_FAULT_ELEMENT;
+      word[DIAG_OP_LSB+:3] = DRAIN_FAULT_OP;
+    end
     check_eq("DIAG_HEAD of the reference run", data, word);
   end
 endtask
@@ -394,8 +418,8 @@ endtask
 // Results the specification allows at an offset. A hold reaches the controller
 // two to three cycles after its update edge and the fail bit of the last read
 // returns L + 3 cycles after its issue. The cycles between are left open.
-task automatic drain_judge(input integer kind, input longint offset, input longint done_delay, input [3:0] faulty_result,
-                           input [3:0] good_result);
+task automatic drain_sram_judge(input integer kind, input longint offset, input longint done_delay,
+                                input [3:0] faulty_result, input [3:0] good_result);
   bit hold;
   longint first_fail;
   longint last_abort;
@@ -424,6 +448,55 @@ task automatic drain_judge(input integer kind, input longint offset, input longi
   else if (good_result != RES_PASS && good_result != RES_ABORTED)
     fail($sformatf("%s at offset %0d: good memory ends %s", drain_kind_name(kind), offset,
                    drain_result_name(good_result)));
+endtask
+
+// Results the specification allows on a ROM. Its SIGCHECK is issued in the cycle
+// after the last read (t) and counts only when the controller sees the stop
+// from t + L on, so before that both ROMs end ABORTED and from then on the
+// good one PASS and the faulty one FAIL. A hold is seen two to three cycles
+// after its update edge. The bounds of the SRAM form put the first cycle
+// without an op of an APB abort that completes in cycle o between o and o + 2,
+// and a Lean abort's offset is that cycle. An abort is seen in that cycle or
+// the one before. Both ROMs see every stop in the same cycle, so they must agree.
+task automatic drain_rom_judge(input integer kind, input longint offset, input longint done_delay,
+                               input [3:0] faulty_result, input [3:0] good_result);
+  longint last_abort;
+  longint first_check;
+  if (kind != DRAIN_ABORT) begin
+    last_abort = drain_stages - 3;
+    first_check = drain_stages - 1;
+  end else if (LEAN) begin
+    last_abort = drain_stages;
+    first_check = drain_stages + 2;
+  end else begin
+    last_abort = drain_stages - 2;
+    first_check = drain_stages + 2;
+  end
+  if (faulty_result == RES_PASS)
+    fail($sformatf("%s at offset %0d: faulty ROM ends PASS", drain_kind_name(kind), offset));
+  if (good_result == RES_FAIL)
+    fail($sformatf("%s at offset %0d: good ROM ends FAIL", drain_kind_name(kind), offset));
+  if (faulty_result != RES_FAIL && faulty_result != RES_ABORTED)
+    fail($sformatf("%s at offset %0d: faulty ROM ends %s", drain_kind_name(kind), offset,
+                   drain_result_name(faulty_result)));
+  if (good_result != RES_PASS && good_result != RES_ABORTED)
+    fail($sformatf("%s at offset %0d: good ROM ends %s", drain_kind_name(kind), offset,
+                   drain_result_name(good_result)));
+  if ((faulty_result == RES_ABORTED) != (good_result == RES_ABORTED))
+    fail($sformatf("%s at offset %0d: faulty ROM ends %s, good ROM %s, expected both ABORTED or neither",
+                   drain_kind_name(kind), offset, drain_result_name(faulty_result), drain_result_name(good_result)));
+  if (offset <= last_abort && (faulty_result != RES_ABORTED || good_result != RES_ABORTED))
+    fail($sformatf("%s at offset %0d: faulty ROM ends %s, good ROM %s, expected both ABORTED", drain_kind_name(kind),
+                   offset, drain_result_name(faulty_result), drain_result_name(good_result)));
+  if ((offset >= first_check || offset > done_delay) && (faulty_result != RES_FAIL || good_result != RES_PASS))
+    fail($sformatf("%s at offset %0d: faulty ROM ends %s, good ROM %s, expected FAIL and PASS", drain_kind_name(kind),
+                   offset, drain_result_name(faulty_result), drain_result_name(good_result)));
+endtask
+
+task automatic drain_judge(input integer kind, input longint offset, input longint done_delay,
+                           input [3:0] faulty_result, input [3:0] good_result);
+  if (drain_rom) drain_rom_judge(kind, offset, done_delay, faulty_result, good_result);
+  else drain_sram_judge(kind, offset, done_delay, faulty_result, good_result);
 endtask
 
 // Sweep one way of ending the run across the window
@@ -490,8 +563,12 @@ task automatic test_hold_sweep_end();
     note($sformatf("registers through WDR_REG of cluster %0d over its WSP", drain_register_cluster));
     drain_tck_take();
   end
-  note($sformatf("memory %0d, cluster %0d, %0d spine stages, stuck-at-0 at address 0x%0h bit %0d", drain_memory,
-                 drain_cluster, drain_stages, DRAIN_FAULT_ADDRESS, DRAIN_FAULT_BIT));
+  if (drain_rom)
+    note($sformatf("ROM %0d, cluster %0d, %0d spine stages, faulty ROM with %s fault at 0x%0h bit %0d", drain_memory,
+                   drain_cluster, drain_stages, DRAIN_ROM_FAULT_KIND, DRAIN_ROM_FAULT_ADDRESS, DRAIN_ROM_FAULT_BIT));
+  else
+    note($sformatf("memory %0d, cluster %0d, %0d spine stages, stuck-at-0 at address 0x%0h bit %0d", drain_memory,
+                   drain_cluster, drain_stages, DRAIN_FAULT_ADDRESS, DRAIN_FAULT_BIT));
 
   // Choose the ways to sweep
   first = 0;
@@ -507,7 +584,7 @@ task automatic test_hold_sweep_end();
   end
 
   // Give each line of the list a fault file of its own
-  drain_write_fault_file(first == last ? drain_kind_key(first) : "all");
+  if (!drain_rom) drain_write_fault_file(first == last ? drain_kind_key(first) : "all");
 
   // Measure the run once with each memory
   drain_reference(1'b1, issue_delay, done_delay);
