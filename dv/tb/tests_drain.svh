@@ -13,7 +13,7 @@ localparam integer DRAIN_FAULT_BIT = 77;
 localparam integer DRAIN_FAULT_ELEMENT = 2;
 localparam integer DRAIN_FAULT_OP = 0;
 
-// Faulty ROM of the ROM form: the reference model's cell case, which changes the
+// The faulty ROM of the ROM form has the reference model's cell case, which changes the
 // signature. A failing check is logged as element 2, op 0, address 0.
 localparam string DRAIN_ROM_FAULT_KIND = "CELL";
 localparam integer DRAIN_ROM_FAULT_ADDRESS = 'h1fc;
@@ -222,7 +222,7 @@ task automatic drain_prepare(input bit faulty, input bit tap);
   if (tap) tap_segsel(1 << drain_cluster, captured);
 endtask
 
-// Lean start: one WDR_REG write of RUN_CTRL.START. The start cycle is the rise
+// Start Lean with one WDR_REG write of RUN_CTRL.START. The start cycle is the rise
 // of the memory's test_active, which the write's own delay does not move.
 task automatic drain_lean_start(output longint start_cycle);
   logic [31:0] data;

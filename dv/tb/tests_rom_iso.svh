@@ -11,7 +11,7 @@ localparam integer ROM_ISO_HOLD_EDGES_MIN = 3;
 localparam integer ROM_ISO_HOLD_EDGES_MAX = 4;
 localparam integer ROM_ISO_CHECK_ELEMENT = 2;
 
-// Faulty ROM: the model's cell case, whose fault changes the signature
+// Faulty ROM, the model's cell case, whose fault changes the signature
 localparam string ROM_ISO_FAULT_KIND = "CELL";
 localparam integer ROM_ISO_FAULT_ADDRESS = 'h1fc;
 localparam integer ROM_ISO_FAULT_BIT = 27;
