@@ -5,8 +5,9 @@ Test plan
 The block is verified at the top level against one transaction-level reference
 model. The model and the top-level tests are written from the interface
 specification alone. Where the design and the specification disagree, the
-specification decides which of the two is fixed. The March controller and the
-repair analysis have unit testbenches of their own.
+specification decides which of the two is fixed. The March controller, the
+repair analysis, the repair chain, the ROM collar and the testbench's ROM model
+have unit testbenches of their own.
 
 Environment
 ===========
@@ -33,14 +34,22 @@ Environment
        pulse cut short by ``rst_n`` that blows its bit or not, a blow-once
        check and a check of the bit address around every pulse. A ROM model
        reads its image from a hex file and takes cell, I/O, word line and
-       decoder faults. Compiled with ``WM_LEAN`` it holds the Lean top instead,
-       with the SRAM repair inputs tied off and no APB or eFuse model.
+       decoder faults. The reduced builds place one ROM model
+       (``g_r32[0].u_mem``) on memory 3, loaded from
+       ``dv/tests/cases/rom_image.hex``. Compiled with ``WM_LEAN`` it holds the
+       Lean top instead, with the SRAM repair inputs tied off and no APB or
+       eFuse model.
    * - bound checkers
      - ``dv/sva``
      - handshake, FIFO, arbiter and isolation assertions bound into the design
    * - unit testbench
      - ``dv/unit/march``
      - the controller's op stream checked against the model cycle by cycle
+   * - unit testbench
+     - ``dv/unit/collar_r32``
+     - the ROM collar alone: functional reads, two-step isolation, the MISR
+       against a MISR of the bench's own, the signature check in its slot,
+       the readout of the MISR bits and the wrapper holds
    * - unit testbench
      - ``dv/unit/rom_model``
      - the testbench's ROM model read through its port and checked against the
@@ -76,6 +85,12 @@ Invariants
    * - a memory reported PASS holds no injected fault that the model says the
        run detects
      - result check after every BIST scenario
+   * - a ROM that completes its batch ends FAIL exactly when the model's
+       signature of its faulty image differs from the expected one, and PASS
+       otherwise
+     - result check after every ROM test, and the bound assertion in
+       ``wm_ctrl`` that an R32 batch ending early without a fill stop fails no
+       memory
    * - the summed weight of memories under test never exceeds BUDGET
      - port checker on ``test_active`` in the scheduler tests, and a bound
        assertion in the scheduler
@@ -182,16 +197,26 @@ Cover points
        power-on load time from a blank array and with records, the power-on
        load without isolation and under a wrapper hold, a record torn right
        after its MASK bits followed by a second insertion
+   * - ROM
+     - a ROM run ending PASS, a ROM ending FAIL by its signature check for each
+       fault class, every refused start on the R32 controller and ROM read on
+       each SRAM controller, STOP_AT on a ROM read, the readout of the MISR
+       bits, STOP_AT naming no read, a ROM batch beside SRAM batches under a
+       budget, an abort and each wrapper hold on the ROM cluster in mid-run and
+       across the last read, the SIGCHECK and the drain, each reset in mid-run
+       on the ROM cluster, and isolation entry with a functional read accepted
+       at the isolating edge
    * - Lean variant
      - IDCODE and BUILD, the Full-only registers answering as unmapped,
        CFG.REPAIR, REPAIR_READY and ``func_rst_n`` after reset, built-in and
        user programs, stop-on-fail and readout, SECDED INTEST, the wrapper modes
        and OpenOCD over the TAP and the WSPs, each reset alone during a run with
-       an access right after it, isolation entry and exit, and wrapper holds
-       across ``rst_n``
+       an access right after it, isolation entry and exit, wrapper holds
+       across ``rst_n``, and ROM read with its refusals
    * - targets
-     - test time on every shape, repair time of every repair script, power-on
-       load time, detection of the strongest algorithm per shape
+     - test time on every shape, ROM read included, repair time of every repair
+       script, power-on load time, detection of the strongest algorithm per
+       shape
 
 Targets
 =======
@@ -203,8 +228,9 @@ Targets
      - figure
      - measured by
    * - test time
-     - ``k*W + 8*(E+1)`` cycles per batch on every shape
-     - ``make test`` (``bist_test_time_a0`` to ``bist_test_time_a3`` print each figure)
+     - ``k*W + 8*(E+1)`` cycles per batch on every shape, 4,120 for ROM read
+     - ``make test`` (``bist_test_time_a0`` to ``bist_test_time_a3`` and
+       ``rom_pass`` print each figure)
    * - repair time
      - ``S*(k*W + 8*(E+1) + P) + 6*(2*L + 8) + 256`` cycles per repaired memory
      - ``make test``, from the memory's second ``test_active`` window of a run
@@ -273,7 +299,8 @@ measure.
        ``iso_entry_intest``, ``iso_entry_fuse``, ``iso_intest_exit``,
        ``lean_iso_entry_run``, ``lean_iso_entry_safe``,
        ``lean_iso_entry_clamp``, ``lean_iso_entry_intest``,
-       ``lean_iso_intest_exit``
+       ``lean_iso_intest_exit``, ``rom_iso_func_reads``,
+       ``lean_rom_iso_func_reads``
    * - diagnosis FIFO, stop-on-fail, start at N, bit-level readout
      - ``bist_stop_on_fail``, ``bist_overflow``, ``bist_stop_in_flight``,
        ``bist_readout_s72``, ``bist_readout_t128``, ``lean_stop_on_fail_wsp``,
@@ -301,7 +328,8 @@ measure.
        ``fuse_bad_index``, ``fuse_two_insertions_reboot``
    * - scheduler, power weights and budget, run control, status, interrupts
      - ``sched_random``, ``bist_default_batches``, ``bist_default_notrun``,
-       ``bist_abort``, ``bist_abort_queued``, ``reg_run``, ``reg_collide``
+       ``bist_abort``, ``bist_abort_queued``, ``reg_run``, ``reg_collide``,
+       ``rom_budget``, ``rom_iso_abort``
    * - APB4 slave
      - ``reg_apb``, ``reg_walk_apb``, ``reg_walk_default``,
        ``error_read_data_apb``, ``absent_controller_apb``
@@ -324,7 +352,9 @@ measure.
        ``fuse_torn_reset``, ``fuse_cut_pulse``, ``fuse_torn_mask_reboot``,
        ``lean_reset``, ``hold_reset_safe``, ``hold_reset_clamp``,
        ``hold_reset_intest``, ``lean_hold_reset_safe``,
-       ``lean_hold_reset_clamp``, ``lean_hold_reset_intest``
+       ``lean_hold_reset_clamp``, ``lean_hold_reset_intest``,
+       ``rom_iso_reset_rst``, ``rom_iso_reset_trst``, ``rom_iso_reset_wrstn``
+       and their ``lean_`` twins
    * - corner case: a faulty spare row
      - ``repair_bad_spare_row``, ``repair_second_row``
    * - corner case: a fail CAM overflow mid-element
@@ -338,7 +368,8 @@ measure.
    * - corner case: same-address read and write on a two-port memory
      - ``func_t128_rw``
    * - test-time target
-     - ``bist_test_time_a0`` to ``bist_test_time_a3``, ``bist_default_all``
+     - ``bist_test_time_a0`` to ``bist_test_time_a3``, ``bist_default_all``,
+       ``rom_pass``
    * - detection target
      - ``model_detect``
    * - BIRA target
@@ -347,7 +378,20 @@ measure.
      - ``fuse_two_insertions_reboot``, ``fuse_torn_mask_reboot``
    * - ROM test with a MISR signature
      - ``rom_model_selftest``, ``rom_cases_fresh``, ``rom_model_unit``,
-       ``model_detect``
+       ``collar_r32_unit``, ``model_detect``, ``rom_pass``,
+       ``rom_fault_cell``, ``rom_fault_io``, ``rom_fault_wordline``,
+       ``rom_fault_decmap``, ``rom_fault_decand``, ``rom_fault_decor``,
+       ``rom_fault_decnone``, ``rom_signature_readout``, ``rom_bisect``,
+       ``rom_stop_none``, ``rom_refused``, ``rom_budget``, ``lean_rom_pass``,
+       ``lean_rom_fault_cell``, ``lean_rom_signature_readout``,
+       ``lean_rom_bisect``, ``lean_rom_stop_none``, ``lean_rom_refused``,
+       ``lean_rom_budget``
+   * - ROM BIST beside the SRAMs: isolation, resets, aborts and wrapper holds
+     - ``rom_iso_func_reads``, ``rom_iso_abort``, ``rom_iso_reset_rst``,
+       ``rom_iso_reset_trst``, ``rom_iso_reset_wrstn``, ``rom_iso_hold_safe``,
+       ``rom_iso_hold_clamp``, ``rom_iso_hold_intest``,
+       ``rom_hold_sweep_end_safe_tap`` to ``rom_hold_sweep_end_abort`` and their
+       ``lean_`` twins
    * - behavioral SRAM models and the reference model
      - ``sram_vectors``, ``model_selftest``, ``cases_fresh``,
        ``repair_cases_fresh``, ``cover_cases_fresh``, ``regs_header``,
@@ -396,6 +440,13 @@ Scenario and script files are in ``dv/tests/cases``.
        ``dv/model/rom.py`` writes now
    * - ``rom_model_unit``
      - the testbench's ROM model against the reference model
+   * - ``collar_r32_unit``
+     - the ROM collar alone: functional reads outside test, the read accepted
+       at the isolating edge, 0 from the second isolated cycle, the MISR of a
+       batch against the bench's own MISR, a matching and a mismatching
+       signature check, the MISR cleared by its ENABLE and kept through idle
+       ops, the readout of the MISR bits, and the macro port under WS_SAFE,
+       WS_CLAMP and WS_INTEST
 
 .. list-table:: Test access
    :header-rows: 1
@@ -460,8 +511,8 @@ Scenario and script files are in ``dv/tests/cases``.
        first and last program store elements as valid starts
    * - ``absent_controller_apb``, ``absent_controller_tap``,
        ``absent_controller_wsp``
-     - the register block of the controller that the reduced build lacks,
-       through each path (`Specification corner cases`_)
+     - the register block of controller 3 through each path on the
+       three-cluster build (`Specification corner cases`_)
    * - ``error_read_data_apb``, ``error_read_data_tap``
      - read data that comes with an error response (`Specification corner
        cases`_)
@@ -498,8 +549,9 @@ Scenario and script files are in ``dv/tests/cases``.
    * - test
      - what it runs and checks
    * - ``bist_algo0``, ``bist_algo1``, ``bist_algo2``, ``bist_algo3``
-     - one built-in algorithm on all three shapes with faults
-       (``scn_algoN.txt``), results and diagnosis against the model
+     - one built-in algorithm on the three SRAM shapes with faults
+       (``scn_algoN.txt``), results and diagnosis against the model, the ROM
+       left unselected and NOT_RUN
    * - ``bist_algo1_tap``, ``bist_algo0_wsp``
      - the same scenarios with every register access through the TAP or a WSP
    * - ``bist_retention``
@@ -535,7 +587,7 @@ Scenario and script files are in ``dv/tests/cases``.
      - random weights and budgets on the default build, the summed weight under
        test never above BUDGET
    * - ``cov_sweep_a0`` to ``cov_sweep_a3``, ``cov_sweep_a33``
-     - every algorithm under every order and background on every shape
+     - every algorithm under every order and background on every SRAM shape
    * - ``func_traffic``, ``func_traffic_default``, ``func_t128_rw``,
        ``func_secded``
      - functional writes and reads on every memory, the T128 same-address read
@@ -567,6 +619,75 @@ Scenario and script files are in ``dv/tests/cases``.
      - the hold on two clusters kept across ``rst_n``, the first read after
        the reset dropped on the held memories and taken on the free one,
        starts refused with RUN_ERR 2 during the power-on load and 5 after it
+
+.. list-table:: ROM (`ROM test`_)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it runs and checks
+   * - ``rom_pass``
+     - ROM read on the good image ends PASS, every read at the macro port in
+       the model's order with ``mr32_cken`` equal to ``mr32_me``, the test time
+       against its bound of 4,120 cycles, printed, the other memories NOT_RUN,
+       and functional reads before and after the run
+   * - ``rom_fault_cell``, ``rom_fault_io``, ``rom_fault_wordline``,
+       ``rom_fault_decmap``, ``rom_fault_decand``, ``rom_fault_decor``,
+       ``rom_fault_decnone``
+     - the model's fault cases of the class (``rom_top.txt``), each run ending
+       FAIL with one FIFO entry naming the check (element 2, op 0, address 0,
+       collar 0), or PASS for a case that changes no read value, and the final
+       signature read out against the model's
+   * - ``rom_signature_readout``
+     - STOP_AT on the last read of the down element and the readout of
+       window 0 against the model's signature, the partial signatures after
+       the first read of each element, and a full run that passes afterwards
+   * - ``rom_bisect``
+     - faulty ROMs searched by reruns with STOP_AT and readouts of the partial
+       signature against the model's, ending at the model's first changed read
+       and address in the model's number of runs
+   * - ``rom_stop_none``
+     - STOP_AT values that name no read of ROM read, each run ending as without
+       them, PASS on the good image and FAIL with a failing fault case
+   * - ``rom_refused``
+     - the model's list of starts: refused with RUN_ERR 4 for every other
+       built-in algorithm, user programs, every background and every order on
+       the R32 controller, and for ROM read on each SRAM controller, each
+       leaving STATUS, the results and IRQ_STATUS unchanged and no macro
+       enable or ``test_active`` raised, and accepted starts beside them
+   * - ``rom_budget``
+     - ROM and SRAM batches under budgets that admit some of each, the summed
+       weight under test never above BUDGET, and which memories are under test
+       at once as the model schedules them
+   * - ``rom_iso_func_reads``
+     - functional ROM reads in every cycle before, across and after the
+       isolation of a run, each accepted read returning its image word, the
+       read accepted at the isolating edge included, and 0 from the second
+       isolated cycle (`Isolation tests`_)
+   * - ``rom_iso_abort``
+     - an abort of the ROM controller in mid-run on a faulty ROM, which ends
+       ABORTED, then the same ROM without an abort, which ends FAIL with the
+       check's FIFO entry, and the good ROM, which ends PASS
+   * - ``rom_iso_reset_rst``, ``rom_iso_reset_trst``, ``rom_iso_reset_wrstn``
+     - each reset alone in mid-run of the ROM with functional reads every
+       cycle, then a start right after it. After ``rst_n`` the run is lost, the
+       ROM free and the start accepted. After ``trst_n`` or WRSTN the run goes
+       on to PASS and the start is refused with RUN_ERR 1. A run that passes
+       follows in both cases
+   * - ``rom_iso_hold_safe``, ``rom_iso_hold_clamp``, ``rom_iso_hold_intest``
+     - each wrapper hold on the ROM cluster arriving in mid-run, over the TAP
+       and then over the cluster's WSP, with functional reads every cycle, the
+       ROM's macro enable (under WS_CLAMP the boundary cell's value loaded
+       through WS_PRELOAD) and output in every cycle of the hold, and its
+       result after it
+   * - ``rom_hold_sweep_end_safe_tap``, ``rom_hold_sweep_end_safe_wsp``,
+       ``rom_hold_sweep_end_clamp_tap``, ``rom_hold_sweep_end_clamp_wsp``,
+       ``rom_hold_sweep_end_intest_tap``, ``rom_hold_sweep_end_intest_wsp``,
+       ``rom_hold_sweep_end_abort``
+     - WS_SAFE, WS_CLAMP and WS_INTEST over the TAP and a WSP, and
+       RUN_CTRL.ABORT, swept cycle by cycle across the last read, the SIGCHECK
+       and the drain on a faulty and a good ROM (`Holds at the end of a ROM
+       run`_)
 
 .. list-table:: Repair and fuses (scripts ``rep_*.txt`` and ``fuse_*.txt``)
    :header-rows: 1
@@ -618,7 +739,8 @@ Scenario and script files are in ``dv/tests/cases``.
    * - ``fuse_full``, ``fuse_verify_mismatch``, ``fuse_bad_parity``,
        ``fuse_bad_index``
      - no room after a torn record, a bit that fails to blow, bad-parity, torn
-       and impossible records at power-on
+       and impossible records at power-on, the impossible ones naming the S32
+       memory and the ROM
    * - ``fuse_prog_refused``
      - a start, FUSE_CTRL and REPAIR_SEL refused during the power-on load, a
        run and a programming
@@ -656,7 +778,8 @@ Scenario and script files are in ``dv/tests/cases``.
      - functional traffic and SECDED INTEST
    * - ``lean_absent_controller_tap``, ``lean_absent_controller_wsp``,
        ``lean_error_read_data_wsp``
-     - the absent controller and error read data checks through WDR_REG
+     - the absent controller checks (three-cluster Lean build) and the error
+       read data checks through WDR_REG
    * - ``lean_iso_entry_run``, ``lean_iso_entry_safe``,
        ``lean_iso_entry_clamp``, ``lean_iso_entry_intest``,
        ``lean_iso_intest_exit``
@@ -667,6 +790,12 @@ Scenario and script files are in ``dv/tests/cases``.
      - the hold tests of the same names with the registers reached through
        the free cluster's WSP, and ``func_rst_n`` released 4 to 6 ``clk``
        edges after ``rst_n``
+   * - ``lean_rom_pass``, ``lean_rom_fault_cell``, ``lean_rom_bisect``,
+       ``lean_rom_signature_readout``, ``lean_rom_budget``,
+       ``lean_rom_refused``, ``lean_rom_stop_none`` and the ``lean_`` twins of
+       the ROM isolation, reset, hold and end-of-run sweep tests
+     - the ROM tests of the same names with the registers reached through
+       WDR_REG of the TAP or a WSP
 
 Repair and fuse scripts
 =======================
@@ -764,7 +893,7 @@ Every ROM test uses one image, ``dv/tests/cases/rom_image.hex``, which
 ``dv/model/rom.py`` draws from a fixed seed (3203). It holds 1,984 random words
 followed by 64 zero words, as in a ROM whose top is unused, so that some faults
 change no read value. Running ``python3 dv/model/rom.py`` rewrites the image
-and the two files derived from it, and ``--check`` compares the committed files
+and the three files derived from it, and ``--check`` compares the committed files
 with what the model writes now.
 
 .. list-table::
@@ -782,6 +911,11 @@ with what the model writes now.
    * - ``rom_signature.vh``
      - the signature as the define ``WM_ROM_IMAGE_SIGNATURE``, from which the
        testbench sets ``ROM_SIGNATURE``
+   * - ``rom_top.txt``
+     - the cases of the top-level ROM tests: the signature check's diagnosis
+       entry, fault cases with their results and signatures, bisection probes
+       with their partial signatures, STOP_AT values that name no read, starts
+       with their RUN_ERR, and budget runs with the memories under test at once
 
 The model and the testbench's ROM model combine faults in one order. A cell
 flip changes the stored word, a dead word line reads 0 for the eight words of
@@ -812,6 +946,48 @@ fault case.
 
 You can print the signature of any image with ``scripts/rom_signature.py
 IMAGE``, which reads the hex file and uses the reference model's MISR.
+
+At the top level the reduced builds hold the ROM as global memory 3, the only
+memory of cluster 3, with three spine stages (``L`` = 3). The testbench sets
+field 3 of ``ROM_SIGNATURE`` from ``rom_signature.vh``, so the good image ends
+PASS. The top-level cases are in ``rom_top.txt``, which ``dv/model/rom.py``
+writes with the other ROM files (faults drawn with seed 3206) and
+``rom_cases_fresh`` checks. The fault tests inject the cases of their class one
+at a time through the ROM model's tasks. A case whose signature differs must end
+FAIL with one FIFO entry naming the check, and a case that changes no read value
+must end PASS. A drawn fault whose signature aliases is listed in the file and
+not used. The signatures, partial signatures, first changed reads, bisection
+probes, refused starts and budget schedules that the tests expect all come from
+the model.
+
+Holds at the end of a ROM run
+-----------------------------
+
+The ``rom_hold_sweep_end`` lines sweep each wrapper hold and an abort cycle by
+cycle across the last read, the SIGCHECK and the drain of a ROM batch, one run
+per cycle on a faulty and on a good ROM, as the ``hold_sweep_end`` lines do on
+T128, with the offsets counted from the last read issue in the same way. The
+results allowed follow from the specification's ROM runs, with ``t`` the cycle
+in which the SIGCHECK is in the controller's issue register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stop seen by the controller
+     - faulty ROM
+     - good ROM
+   * - up to ``t + L - 1``
+     - ABORTED
+     - ABORTED
+   * - ``t + L`` or later
+     - FAIL
+     - PASS
+
+A hold reaches the controller two to three cycles after its update edge, so at
+the offsets where it may be seen on either side of ``t + L`` both rows are
+allowed. Both ROMs see the stop in the same cycle, so at every offset either
+both end ABORTED or neither does. A good ROM must never end FAIL, which a check
+of a partial signature would give, and a faulty ROM must never end PASS.
 
 Formal proofs
 =============
@@ -976,6 +1152,13 @@ drains it. A faulty memory must never end PASS and a good one never FAIL.
 Each line of the test list runs one way, named by its ``+HOLD`` argument.
 Without the argument the test runs all seven.
 
+The Lean forms reach the registers through WDR_REG of another cluster's WSP.
+They start each run with one write of RUN_CTRL.START and take the rise of the
+memory's ``test_active`` as its start. Every access and hold scan of Lean runs
+on ``tck``, so they move the scans against ``clk`` by stretching the low phase
+of one ``tck`` cycle by whole ``clk`` periods. An abort's offset is there the
+first cycle in which the engine issues no op, counted from the last read issue.
+
 Specification corner cases
 ==========================
 
@@ -1008,16 +1191,21 @@ which applies the record only when COMMIT blew and starts the next record at
 START when START did not blow. A repair then finds the lost spare again before
 the next cut, and a last programming and power-on load check the append point.
 
-``absent_controller_apb``, ``absent_controller_tap``, ``absent_controller_wsp``
-and their Lean forms write distinct settings to every built controller, then
-read, write and read again every word of the block of controller 3. Every
-register must read 0 without an error, writes to CFG, PAUSE, DIAG_START and
-STOP_AT must be accepted and ignored, writes to READOUT_CTRL and the read-only
-registers and every access to offsets +0x2C to +0x3C (and REPAIR_STATUS in
-Lean) must answer with the error response. The built controllers must keep
-their settings, and the absent controller's bits of IRQ_ENABLE, STATUS and
-IRQ_STATUS must read 0 after a start with nothing selected. CFG.REPAIR of
-every cluster without spares must read 0.
+The reduced builds have all four controllers, so ``absent_controller_apb``,
+``absent_controller_tap``, ``absent_controller_wsp`` and their Lean forms run
+on two test builds of the reduced file lists without the ROM cluster
+(``build/sim_norom/Vtb`` and ``build/simlean_norom/Vtb``, define
+``WM_BUILD_NOROM``). These have the clusters S72, T128 and S32 of the reduced
+builds and no cluster 3, and their model is compiled without optimization
+because they run only these tests. The tests write distinct settings to every
+built controller, then read, write and read again every word of the block of
+controller 3. Every register must read 0 without an error, writes to CFG,
+PAUSE, DIAG_START and STOP_AT must be accepted and ignored, writes to
+READOUT_CTRL and the read-only registers and every access to offsets +0x2C
+to +0x3C (and REPAIR_STATUS in Lean) must answer with the error response. The
+built controllers must keep their settings, and the absent controller's bits of
+IRQ_ENABLE, STATUS and IRQ_STATUS must read 0 after a start with nothing
+selected. CFG.REPAIR of every cluster without spares must read 0.
 
 ``error_read_data_apb`` reads ID and then each unmapped word of the model's
 register table, and every unmapped read must answer with PSLVERR and
@@ -1031,8 +1219,10 @@ read data 0.
 Isolation tests
 ===============
 
-The isolation tests drive one functional request per memory in every cycle
-and check each cycle against the specification's two-step isolation. A request
+The isolation tests drive one functional request per SRAM in every cycle
+and check each cycle against the specification's two-step isolation. The ROM
+takes their holds without traffic, and its isolation is checked by the ROM
+tests. A request
 driven in a cycle with ``test_active`` low must appear on the macro port in
 that cycle and is accepted at the next edge. A read so accepted must return
 the memory model's word at its address in the next cycle, decoded on S72 by
@@ -1058,15 +1248,24 @@ holds the first memory of each shape only, so they run on the reduced builds.
 A new shape adds its case to the accessors at the top of
 ``dv/tb/tests_isolation.svh``.
 
+``rom_iso_func_reads`` and its Lean twin apply the same rules to the ROM. They
+drive a functional read of the ROM in every cycle before, across and after the
+isolation of a run, and every accepted read must return its word of
+``rom_image.hex``, the read accepted at the isolating edge included. In every
+other cycle outside the output hold ``fr32_rdata`` must equal ``mr32_dout``, so
+in the first cycle after the exit it shows the word of the run's last read, as
+the specification allows for a cycle that follows no functional read.
+
 Coverage
 ========
 
 ``make coverage`` builds every simulation binary of the test list again with
 Verilator line and covergroup coverage (``--coverage-line --coverage-user``)
-into ``build/cov``: the Full and Lean tops in their default and reduced builds,
-and the controller, repair-analysis and repair-chain unit testbenches. It runs every
-simulation test of ``dv/tests/list.txt`` on those binaries, each test writing
-its own data file, merges the files into ``build/cov/coverage.dat`` with
+into ``build/cov``: the Full and Lean tops in their default and reduced builds
+and in the three-cluster builds without the ROM, and the controller,
+repair-analysis and repair-chain unit testbenches. It runs every simulation
+test of ``dv/tests/list.txt`` on those binaries, each test writing its own data
+file, merges the files into ``build/cov/coverage.dat`` with
 ``verilator_coverage`` and reports them with ``scripts/coverage.py``. Tests
 that run no simulation (the model's self-checks) are left out, and every
 time-out is doubled because the instrumented binaries run slower. The report
@@ -1117,8 +1316,8 @@ never a value it then checks.
      - sampled
      - bins
    * - ``cg_run``
-     - at every accepted start, for each controller with a selected memory, from
-       the register map's configuration outputs
+     - at every accepted start, for each SRAM controller with a selected
+       memory, from the register map's configuration outputs
      - algorithm (MATS+, March C-, March SS, March SS-R, user program), shape,
        address order and background, and their cross
    * - ``cg_repair``
@@ -1143,10 +1342,34 @@ never a value it then checks.
        and ``test_active``
      - reset kind against the phase: decode, segment read, blowing a record,
        its read-back, the commit bit and its read-back, the clearing access
+   * - ``cg_rom_run``
+     - at the ROM results and diagnosis that software sees
+     - PASS, FAIL by the signature check, ABORTED, an abort in mid-run, STOP_AT
+       on a read of the up and of the down element, a readout of MISR bits
+   * - ``cg_rom_refusal``
+     - at every start refused for a ROM setting
+     - another algorithm, a user program, an order and a background on the R32
+       controller, and ROM read on an SRAM controller
+   * - ``cg_rom_collar``
+     - in every ROM collar
+     - a signature check that matches and one that fails, WS_SAFE, WS_CLAMP
+       and WS_INTEST arriving inside a batch, and isolation entry with a
+       functional read accepted at the isolating edge
+   * - ``cg_rom_reset``
+     - at the assertion of a reset while a ROM controller is busy
+     - ``rst_n``, ``trst_n`` and WRSTN
+
+The ROM units are planned to be judged the same way: the ROM collar
+(``wm_collar_r32.v``) and the R32 lines of the cluster, the core and the
+controller units reported on their own, at least 90% of lines and branches, and
+every bin of the four ROM covergroups above hit. ROM controllers are left out of
+``cg_run``, where ALGO 4 would count as a user program. The collar's unit bench
+is not among the instrumented unit testbenches, so its figures are to come from
+the top-level ROM tests. None of this has been measured yet.
 
 The tests ``cov_sweep_a0`` to ``cov_sweep_a3`` and ``cov_sweep_a33`` run every
 built-in algorithm and the user program under every address order and
-background on every shape of the reduced build, each as a scenario that ``dv/model/gen_cover.py`` writes with the model's expected
+background on every SRAM shape of the reduced build, each as a scenario that ``dv/model/gen_cover.py`` writes with the model's expected
 batches, diagnosis entries and results (``cover_cases_fresh`` checks that the
 committed files are current). ``tap_pause`` stays in Pause-IR and Pause-DR
 in the middle of an IR and a DR scan and resumes each shift from Exit2, checking
@@ -1198,6 +1421,9 @@ releases the ``tck`` side and, at a falling ``clk`` edge, the core.
    * - MATS+ with bit 5 of word ``0x2A`` stuck at 1
      - result FAIL, IRQ_STATUS.FAIL, one diagnosis entry (element 1, op 0,
        address ``0x2A``, collar 0)
+   * - the unused R32 port group, its inputs at 0 in reset and then at ones
+     - ``fr32_rdata``, ``mr32_me``, ``mr32_cken`` and ``mr32_addr`` at 0 in
+       reset and after the runs, ``mr32_me`` and ``mr32_cken`` never unknown
 
 Outside reset, ``tdo`` and ``wsp_wso`` show whichever register is shifted, and
 WDR_REG is not reset, so these two are checked in reset only. ``prdata`` has no
@@ -1207,12 +1433,24 @@ are printed but do not fail the test. Each variant ends with a ``GLS PASS`` or
 value and a time-out (``GLS_TIMEOUT`` seconds, 1,800 by default, or the
 testbench's watchdog of 200,000 ``clk`` cycles) each fail it.
 
+Mutants
+=======
+
+``make mutants`` applies each row of ``dv/mutants/table.tsv``, a one-line bug,
+to a copy of the repository and runs the row's test against it (README,
+``make mutants``). The new lines of the ROM work (``wm_collar_r32.v`` and the
+R32 lines of the cluster, the core and the controller units) are to get their
+share of rows, drawn by ``scripts/draw_mutants.py``, each naming a unit bench
+or a top-level ROM test that must kill it. The results of these rows are not
+yet given.
+
 Not yet covered
 ===============
 
-* The R32 collar, its MISR, the signature check and the ROM diagnosis at the
-  top level. So far the reference model and the testbench's ROM model are
-  checked on their own.
+* A cluster of several ROMs. The reduced builds hold one ROM and no default
+  build holds one, so a check bitmap with several collars, the ENABLE of one
+  ROM collar leaving another's MISR alone and the readout's COLLAR field on a
+  ROM cluster are not checked.
 * Any reset during a REPAIR_SEL read.
 * A wrapper hold during the main pass or between sub-runs, and WS_CLAMP or
   WS_INTEST as the hold.
