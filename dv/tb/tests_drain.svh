@@ -13,6 +13,13 @@ localparam integer DRAIN_FAULT_BIT = 77;
 localparam integer DRAIN_FAULT_ELEMENT = 2;
 localparam integer DRAIN_FAULT_OP = 0;
 
+// The faulty ROM of the ROM form has the reference model's cell case, which changes the
+// signature. A failing check is logged as element 2, op 0, address 0.
+localparam string DRAIN_ROM_FAULT_KIND = "CELL";
+localparam integer DRAIN_ROM_FAULT_ADDRESS = 'h1fc;
+localparam integer DRAIN_ROM_FAULT_BIT = 27;
+localparam integer DRAIN_ROM_CHECK_ELEMENT = 2;
+
 // Ways of ending the run early
 localparam integer DRAIN_SAFE_TAP = 0;
 localparam integer DRAIN_SAFE_WSP = 1;
@@ -23,25 +30,80 @@ localparam integer DRAIN_INTEST_WSP = 5;
 localparam integer DRAIN_ABORT = 6;
 localparam integer DRAIN_KINDS = 7;
 
+bit drain_rom = 1'b0;
 integer drain_cluster;
 integer drain_memory;
 integer drain_stages;
 string drain_fault_file;
 
+// Lean reaches its registers through WDR_REG of another cluster's WSP
+integer drain_register_cluster;
+
 // Event cycles seen at the clk edge
 bit drain_armed;
 longint drain_last_read;
+longint drain_last_op;
+longint drain_active;
 longint drain_done;
 longint drain_update;
 time drain_update_mark;
 
 always @(posedge clk) begin : drain_watch
-  if (drain_armed) begin
+  if (drain_armed && !drain_rom) begin
     if (m128_re[mem_local(drain_memory)] === 1'b1 && test_active[drain_memory] === 1'b1) drain_last_read = cycle;
+    if ((m128_re[mem_local(drain_memory)] === 1'b1 || m128_we[mem_local(drain_memory)] === 1'b1) &&
+        test_active[drain_memory] === 1'b1)
+      drain_last_op = cycle;
+  end
+  if (drain_armed) begin
+    if (mr32_me[mem_local(drain_memory)] === 1'b1 && test_active[drain_memory] === 1'b1 && drain_rom) begin
+      drain_last_read = cycle;
+      drain_last_op = cycle;
+    end
+    if (drain_active < 0 && test_active[drain_memory] === 1'b1) drain_active = cycle;
     if (drain_done < 0 && irq === 1'b1) drain_done = cycle;
     if (drain_update < 0 && update_time != drain_update_mark) drain_update = cycle;
   end
 end
+
+// tck of the Lean form. Every register access and hold scan of Lean runs on tck,
+// so the low phase of one tck cycle is stretched by whole clk periods to move the
+// scans against clk. The specification allows tck to stop at any time.
+bit drain_tck_own = 1'b0;
+integer drain_tck_stretch = 0;
+
+initial begin : drain_tck_generator
+  wait (drain_tck_own);
+  forever begin
+    #(TCK_HALF + drain_tck_stretch * CLK_PERIOD);
+    drain_tck_stretch = 0;
+    openocd_tck = 1'b1;
+    #(TCK_HALF);
+    openocd_tck = 1'b0;
+  end
+end
+
+// Take tck over at a falling edge, keeping its phase
+task automatic drain_tck_take();
+  @(negedge tck);
+  openocd_tck = 1'b0;
+  openocd_mode = 1'b1;
+  drain_tck_own = 1'b1;
+endtask
+
+// Return at the rising tck edge that falls in clk cycle `target`
+task automatic drain_tck_align(input longint target);
+  longint ahead;
+  @(posedge tck);
+  ahead = target - cycle;
+  if (ahead < 9) begin
+    fail($sformatf("launch at cycle %0d is closer than one tck period to cycle %0d", target, cycle));
+    return;
+  end
+  drain_tck_stretch = ahead % 9;
+  repeat (ahead / 9) @(posedge tck);
+  if (cycle != target) fail($sformatf("tck edge in cycle %0d, aimed at %0d", cycle, target));
+endtask
 
 function automatic string drain_kind_name(input integer kind);
   case (kind)
@@ -98,17 +160,19 @@ task automatic drain_wir(input integer kind, input [WIR_W-1:0] instruction);
   end
 endtask
 
-// Pick the T128 memory with the deepest spine
+// Pick the T128 memory, or the ROM, with the deepest spine
 task automatic drain_choose();
   integer c;
+  integer shape;
+  shape = drain_rom ? SHAPE_R32 : SHAPE_T128;
   drain_cluster = -1;
   for (c = 0; c < NC; c = c + 1)
-    if (wm_cl_shape(CL_SHAPE, c) == SHAPE_T128 && (drain_cluster < 0 || cluster_stages(c) > drain_stages)) begin
+    if (wm_cl_shape(CL_SHAPE, c) == shape && (drain_cluster < 0 || cluster_stages(c) > drain_stages)) begin
       drain_cluster = c;
       drain_stages = cluster_stages(c);
     end
   if (drain_cluster < 0) begin
-    fail("build has no T128 cluster");
+    fail($sformatf("build has no %s cluster", iso_either(drain_rom, "R32", "T128")));
     finish_test();
   end
   drain_memory = wm_cl_first(CL_MEMS, drain_cluster);
@@ -127,16 +191,53 @@ task automatic drain_write_fault_file(input string key);
   $fclose(fd);
 endtask
 
-// Reset, inject or clear the fault and set up MATS+ on the one memory
+// Reset, inject or clear the fault and set up MATS+, or ROM read, on the one memory
 task automatic drain_prepare(input bit faulty, input bit tap);
   logic [MAX_CLUSTERS-1:0] captured;
+  logic [31:0] word;
+  logic [5:0] algorithm;
   reset_all();
-  if (faulty) mem_load_faults(drain_memory, drain_fault_file);
+  algorithm = drain_rom ? ALGO_ROM_READ : ALGO_MATS_PLUS;
+  if (drain_rom) begin
+    rom_clear_faults();
+    if (faulty) rom_inject(DRAIN_ROM_FAULT_KIND, DRAIN_ROM_FAULT_ADDRESS, DRAIN_ROM_FAULT_BIT, 0, 0);
+  end else if (faulty) mem_load_faults(drain_memory, drain_fault_file);
   else mem_clear_all_faults();
-  bist_set_controller(drain_cluster, ALGO_MATS_PLUS, ORDER_FAST_ROW, BG_SOLID);
-  bist_select(64'd1 << drain_memory);
+
+  // Over WDR_REG an access takes about 100 tck cycles, so write only CFG and the
+  // registers that differ from their reset values
+  if (LEAN) begin
+    wsp_regacc_select(drain_register_cluster);
+    word = '0;
+    word[CFG_ALGO_LSB+:ALGO_W] = algorithm;
+    word[CFG_ORDER_LSB+:2] = ORDER_FAST_ROW;
+    word[CFG_BG_LSB+:2] = BG_SOLID;
+    bist_write(controller_register(drain_cluster, CREG_CFG), word);
+    bist_write(REG_RUN_SEL0 + drain_memory / 32, 32'd1 << (drain_memory % 32));
+  end else begin
+    bist_set_controller(drain_cluster, algorithm, ORDER_FAST_ROW, BG_SOLID);
+    bist_select(64'd1 << drain_memory);
+  end
   bist_write(REG_IRQ_ENABLE, 32'd1 << (IRQ_DONE_LSB + drain_cluster));
   if (tap) tap_segsel(1 << drain_cluster, captured);
+endtask
+
+// Start Lean with one WDR_REG write of RUN_CTRL.START. The start cycle is the rise
+// of the memory's test_active, which the write's own delay does not move.
+task automatic drain_lean_start(output longint start_cycle);
+  logic [31:0] data;
+  bit error;
+  drain_last_read = -1;
+  drain_last_op = -1;
+  drain_active = -1;
+  drain_done = -1;
+  drain_update = -1;
+  drain_update_mark = update_time;
+  drain_armed = 1'b1;
+  bist_access(1'b1, REG_RUN_CTRL, 32'h1, data, error);
+  if (error) fail("start refused");
+  start_cycle = drain_active;
+  if (drain_active < 0) fail("test_active did not rise by the end of the start write");
 endtask
 
 // Start p clk cycles after a tck edge, so the hold scans can land on any cycle
@@ -170,7 +271,8 @@ task automatic drain_reference(input bit faulty, output longint issue_delay, out
   time anchor;
   longint start_cycle;
   drain_prepare(faulty, 1'b0);
-  drain_start(0, anchor, start_cycle);
+  if (LEAN) drain_lean_start(start_cycle);
+  else drain_start(0, anchor, start_cycle);
   drain_finish(result);
   issue_delay = drain_last_read - drain_stages - start_cycle;
   done_delay = drain_done - drain_last_read + drain_stages;
@@ -180,16 +282,19 @@ task automatic drain_reference(input bit faulty, output longint issue_delay, out
            faulty ? RES_FAIL : RES_PASS);
   if (drain_last_read < 0 || drain_done < 0) fail("no test read or no DONE seen in the reference run");
 
-  // Check that the last read alone finds the fault
+  // Check that the last read alone finds the fault, or on a ROM the check
   if (faulty) begin
     bist_read(controller_register(drain_cluster, CREG_DIAG_STATUS), data);
     check_eq("DIAG_STATUS.COUNT of the reference run", data[DSTAT_COUNT_LSB+:3], 3'd1);
     bist_read(controller_register(drain_cluster, CREG_DIAG_HEAD), data);
     word = '0;
     word[DIAG_VALID_BIT] = 1'b1;
-    word[DIAG_ADDR_LSB+:11] = DRAIN_FAULT_ADDRESS;
-    word[DIAG_ELEM_LSB+:5] = DRAIN_FAULT_ELEMENT;
-    word[DIAG_OP_LSB+:3] = DRAIN_FAULT_OP;
+    if (drain_rom) word[DIAG_ELEM_LSB+:5] = DRAIN_ROM_CHECK_ELEMENT;
+    else begin
+      word[DIAG_ADDR_LSB+:11] = DRAIN_FAULT_ADDRESS;
+      word[DIAG_ELEM_LSB+:5] = DRAIN_FAULT_ELEMENT;
+      word[DIAG_OP_LSB+:3] = DRAIN_FAULT_OP;
+    end
     check_eq("DIAG_HEAD of the reference run", data, word);
   end
 endtask
@@ -230,16 +335,96 @@ task automatic drain_abort_run(input bit faulty, input longint launch_delay, inp
   drain_finish(result);
 endtask
 
+// One Lean run ended by a hold or an abort scan launched at a rising tck edge
+// `launch_delay` cycles after the start. It returns the cycle of the update edge
+// and the cycle after the last test op issued, both counted from the launch.
+task automatic drain_lean_run(input integer kind, input bit faulty, input longint launch_delay,
+                              output longint update_delay, output longint stop_delay, output longint start_cycle,
+                              output [3:0] result);
+  logic [31:0] data;
+  longint launch;
+  bit error;
+  bit tap;
+  tap = kind == DRAIN_SAFE_TAP || kind == DRAIN_CLAMP_TAP || kind == DRAIN_INTEST_TAP;
+  drain_prepare(faulty, tap);
+  drain_lean_start(start_cycle);
+
+  // Launch on the aimed tck edge
+  drain_tck_align(start_cycle + launch_delay);
+  launch = cycle;
+  drain_update = -1;
+  drain_update_mark = update_time;
+  if (kind == DRAIN_ABORT) begin
+    bist_access(1'b1, REG_RUN_CTRL, 32'd1 << (RUN_CTRL_ABORT_LSB + drain_cluster), data, error);
+    if (error) fail("abort write answered with ERROR");
+  end else begin
+    drain_wir(kind, drain_instruction(kind));
+    clk_wait(DRAIN_HOLD_CYCLES);
+    drain_wir(kind, WIR_BYPASS);
+  end
+  drain_finish(result);
+  if (drain_update < 0) fail("no update edge seen after the launch");
+  update_delay = drain_update - launch;
+  stop_delay = drain_last_op - drain_stages + 1 - launch;
+endtask
+
+// Lean sweep. A hold's offset is that of its update edge, as in Full. An
+// abort's offset is the first cycle in which the engine issues no op, counted
+// from the last read issue, and is extrapolated past the end of the run from
+// the calibration. From offset 1 on the last read was issued and drains.
+task automatic drain_lean_sweep(input integer kind, input longint issue_delay, input longint done_delay);
+  longint target;
+  longint launch_delay;
+  longint update_delay;
+  longint update_again;
+  longint stop_delay;
+  longint stop_again;
+  longint stop_offset;
+  longint start_cycle;
+  longint offset;
+  longint measured;
+  longint unused;
+  logic [3:0] faulty_result;
+  logic [3:0] good_result;
+
+  // Calibrate the scan's delay, twice, at two points in mid-run
+  note($sformatf("%s: calibration", drain_kind_name(kind)));
+  drain_lean_run(kind, 1'b0, issue_delay / 2, update_delay, stop_delay, start_cycle, good_result);
+  check_eq($sformatf("%s in mid-run on the good memory", drain_kind_name(kind)), good_result, RES_ABORTED);
+  drain_lean_run(kind, 1'b0, issue_delay / 2 + 5, update_again, stop_again, start_cycle, good_result);
+  check_eq($sformatf("%s in mid-run on the good memory", drain_kind_name(kind)), good_result, RES_ABORTED);
+  stop_offset = stop_delay - update_delay;
+  note($sformatf("%s: update edge %0d cycles after the launch", drain_kind_name(kind), update_delay));
+  if (kind == DRAIN_ABORT) note($sformatf("abort: first cycle without an op %0d cycles after the update", stop_offset));
+  if (update_again != update_delay) fail($sformatf("update delay %0d, then %0d", update_delay, update_again));
+  if (kind == DRAIN_ABORT && stop_again - update_again != stop_offset)
+    fail($sformatf("abort took effect %0d cycles after the update, then %0d", stop_offset, stop_again - update_again));
+
+  // Sweep from before the last read to past the end of the run
+  for (target = -DRAIN_BEFORE; target <= done_delay + DRAIN_AFTER; target = target + 1) begin
+    launch_delay = issue_delay + target - update_delay - (kind == DRAIN_ABORT ? stop_offset : 0);
+    drain_lean_run(kind, 1'b1, launch_delay, measured, unused, start_cycle, faulty_result);
+    offset = launch_delay + measured - issue_delay + (kind == DRAIN_ABORT ? stop_offset : 0);
+    drain_lean_run(kind, 1'b0, launch_delay, measured, unused, start_cycle, good_result);
+    measured = launch_delay + measured - issue_delay + (kind == DRAIN_ABORT ? stop_offset : 0);
+    note($sformatf("%s at offset %0d: faulty %s, good %s", drain_kind_name(kind), offset,
+                   drain_result_name(faulty_result), drain_result_name(good_result)));
+    if (offset != target || measured != target)
+      fail($sformatf("%s: offset %0d aimed at, %0d and %0d reached", drain_kind_name(kind), target, offset, measured));
+    drain_judge(kind, offset, done_delay, faulty_result, good_result);
+  end
+endtask
+
 // Results the specification allows at an offset. A hold reaches the controller
 // two to three cycles after its update edge and the fail bit of the last read
 // returns L + 3 cycles after its issue. The cycles between are left open.
-task automatic drain_judge(input integer kind, input longint offset, input longint done_delay, input [3:0] faulty_result,
-                           input [3:0] good_result);
+task automatic drain_sram_judge(input integer kind, input longint offset, input longint done_delay,
+                                input [3:0] faulty_result, input [3:0] good_result);
   bit hold;
   longint first_fail;
   longint last_abort;
   hold = kind != DRAIN_ABORT;
-  last_abort = hold ? -4 : -2;
+  last_abort = hold ? -4 : LEAN ? 0 : -2;
   first_fail = hold ? drain_stages + 3 : 1;
   if (faulty_result == RES_PASS)
     fail($sformatf("%s at offset %0d: faulty memory ends PASS", drain_kind_name(kind), offset));
@@ -263,6 +448,55 @@ task automatic drain_judge(input integer kind, input longint offset, input longi
   else if (good_result != RES_PASS && good_result != RES_ABORTED)
     fail($sformatf("%s at offset %0d: good memory ends %s", drain_kind_name(kind), offset,
                    drain_result_name(good_result)));
+endtask
+
+// Results the specification allows on a ROM. Its SIGCHECK is issued in the cycle
+// after the last read (t) and counts only when the controller sees the stop
+// from t + L on, so before that both ROMs end ABORTED and from then on the
+// good one PASS and the faulty one FAIL. A hold is seen two to three cycles
+// after its update edge. The bounds of the SRAM form put the first cycle
+// without an op of an APB abort that completes in cycle o between o and o + 2,
+// and a Lean abort's offset is that cycle. An abort is seen in that cycle or
+// the one before. Both ROMs see every stop in the same cycle, so they must agree.
+task automatic drain_rom_judge(input integer kind, input longint offset, input longint done_delay,
+                               input [3:0] faulty_result, input [3:0] good_result);
+  longint last_abort;
+  longint first_check;
+  if (kind != DRAIN_ABORT) begin
+    last_abort = drain_stages - 3;
+    first_check = drain_stages - 1;
+  end else if (LEAN) begin
+    last_abort = drain_stages;
+    first_check = drain_stages + 2;
+  end else begin
+    last_abort = drain_stages - 2;
+    first_check = drain_stages + 2;
+  end
+  if (faulty_result == RES_PASS)
+    fail($sformatf("%s at offset %0d: faulty ROM ends PASS", drain_kind_name(kind), offset));
+  if (good_result == RES_FAIL)
+    fail($sformatf("%s at offset %0d: good ROM ends FAIL", drain_kind_name(kind), offset));
+  if (faulty_result != RES_FAIL && faulty_result != RES_ABORTED)
+    fail($sformatf("%s at offset %0d: faulty ROM ends %s", drain_kind_name(kind), offset,
+                   drain_result_name(faulty_result)));
+  if (good_result != RES_PASS && good_result != RES_ABORTED)
+    fail($sformatf("%s at offset %0d: good ROM ends %s", drain_kind_name(kind), offset,
+                   drain_result_name(good_result)));
+  if ((faulty_result == RES_ABORTED) != (good_result == RES_ABORTED))
+    fail($sformatf("%s at offset %0d: faulty ROM ends %s, good ROM %s, expected both ABORTED or neither",
+                   drain_kind_name(kind), offset, drain_result_name(faulty_result), drain_result_name(good_result)));
+  if (offset <= last_abort && (faulty_result != RES_ABORTED || good_result != RES_ABORTED))
+    fail($sformatf("%s at offset %0d: faulty ROM ends %s, good ROM %s, expected both ABORTED", drain_kind_name(kind),
+                   offset, drain_result_name(faulty_result), drain_result_name(good_result)));
+  if ((offset >= first_check || offset > done_delay) && (faulty_result != RES_FAIL || good_result != RES_PASS))
+    fail($sformatf("%s at offset %0d: faulty ROM ends %s, good ROM %s, expected FAIL and PASS", drain_kind_name(kind),
+                   offset, drain_result_name(faulty_result), drain_result_name(good_result)));
+endtask
+
+task automatic drain_judge(input integer kind, input longint offset, input longint done_delay,
+                           input [3:0] faulty_result, input [3:0] good_result);
+  if (drain_rom) drain_rom_judge(kind, offset, done_delay, faulty_result, good_result);
+  else drain_sram_judge(kind, offset, done_delay, faulty_result, good_result);
 endtask
 
 // Sweep one way of ending the run across the window
@@ -322,8 +556,19 @@ task automatic test_hold_sweep_end();
 
   drain_armed = 1'b0;
   drain_choose();
-  note($sformatf("memory %0d, cluster %0d, %0d spine stages, stuck-at-0 at address 0x%0h bit %0d", drain_memory,
-                 drain_cluster, drain_stages, DRAIN_FAULT_ADDRESS, DRAIN_FAULT_BIT));
+  drain_register_cluster = drain_cluster == 0 ? 1 : 0;
+  if (LEAN) begin
+    bist_path = PATH_WSP;
+    bist_path_cluster = drain_register_cluster;
+    note($sformatf("registers through WDR_REG of cluster %0d over its WSP", drain_register_cluster));
+    drain_tck_take();
+  end
+  if (drain_rom)
+    note($sformatf("ROM %0d, cluster %0d, %0d spine stages, faulty ROM with %s fault at 0x%0h bit %0d", drain_memory,
+                   drain_cluster, drain_stages, DRAIN_ROM_FAULT_KIND, DRAIN_ROM_FAULT_ADDRESS, DRAIN_ROM_FAULT_BIT));
+  else
+    note($sformatf("memory %0d, cluster %0d, %0d spine stages, stuck-at-0 at address 0x%0h bit %0d", drain_memory,
+                   drain_cluster, drain_stages, DRAIN_FAULT_ADDRESS, DRAIN_FAULT_BIT));
 
   // Choose the ways to sweep
   first = 0;
@@ -339,7 +584,7 @@ task automatic test_hold_sweep_end();
   end
 
   // Give each line of the list a fault file of its own
-  drain_write_fault_file(first == last ? drain_kind_key(first) : "all");
+  if (!drain_rom) drain_write_fault_file(first == last ? drain_kind_key(first) : "all");
 
   // Measure the run once with each memory
   drain_reference(1'b1, issue_delay, done_delay);
@@ -347,7 +592,9 @@ task automatic test_hold_sweep_end();
   check_eq("last read issue of the good run", good_issue, issue_delay);
   check_eq("DONE of the good run", good_done, done_delay);
 
-  for (kind = first; kind <= last; kind = kind + 1) drain_sweep(kind, issue_delay, done_delay);
+  for (kind = first; kind <= last; kind = kind + 1)
+    if (LEAN) drain_lean_sweep(kind, issue_delay, done_delay);
+    else drain_sweep(kind, issue_delay, done_delay);
 endtask
 
 task automatic run_drain_test(input string name, output bit found);
