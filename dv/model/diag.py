@@ -5,7 +5,7 @@ from functools import lru_cache
 
 import march
 from memory import run_stream
-from shapes import S32, S72, T128
+from shapes import R32, S32, S72, SHAPES, T128
 
 NOT_RUN, PASS, FAIL, ABORTED = 0, 1, 2, 5
 FIFO_DEPTH = 4
@@ -20,7 +20,7 @@ IN_FLIGHT_LIMIT = 24
 
 BUILDS = {
     "default": ((S72, 8), (S72, 8), (T128, 16), (S32, 16)),
-    "reduced": ((S72, 1), (T128, 1), (S32, 1)),
+    "reduced": ((S72, 1), (T128, 1), (S32, 1), (R32, 1)),
 }
 
 
@@ -35,6 +35,17 @@ def cluster_members(build):
         members.append(list(range(first, first + count)))
         first += count
     return members
+
+
+def sram_controllers(build):
+    """Controllers whose cluster holds SRAMs, the ones the March model covers."""
+    return [c for c, (shape, _) in enumerate(BUILDS[build]) if shape in SHAPES]
+
+
+def sram_memories(build):
+    """Global indices of the memories in SRAM clusters."""
+    members = cluster_members(build)
+    return [index for c in sram_controllers(build) for index in members[c]]
 
 
 def shape_of(build, memory_index):
@@ -123,6 +134,10 @@ def run_controller(build, controller, config, batches, memories, store=None):
     """Results of one controller's memories and its diagnosis state."""
     members = cluster_members(build)[controller]
     shape = BUILDS[build][controller][0]
+    if not any(batches):
+        return {}, ControllerResult()
+    if shape not in SHAPES:
+        raise ScheduleError("the March model has no %s controller" % shape.name)
     stream = stream_for(shape, config.algo, config.order, config.background, config.pause,
                      config.pause_shift, tuple(store) if store else None)
     elements = march.program_elements(config.algo, store)

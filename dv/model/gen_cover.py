@@ -9,6 +9,7 @@ import tempfile
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import diag
 import march
 import scenarios
 from scenarios import Run, Scenario
@@ -21,19 +22,19 @@ BACKGROUNDS = 4
 
 
 def sweep(algo):
-    """Every address order and background on every shape of the reduced build, one run each."""
+    """Every address order and background on every SRAM shape of the reduced build, one run each."""
     combinations = [(order, background) for order in range(ORDERS) for background in range(BACKGROUNDS)]
     runs = []
     for number in range(len(combinations)):
         configs = {}
-        for controller in range(3):
+        for controller in diag.sram_controllers("reduced"):
             order, background = combinations[(number + 4 * controller) % len(combinations)]
             configs[controller] = scenarios.reduced_config(controller, algo, order, background)
-        runs.append(Run([0, 1, 2], configs))
+        runs.append(Run(diag.sram_memories("reduced"), configs))
     name = march.ALGO_NAMES[algo] if algo in march.BUILTIN else "the user program"
     store = scenarios.user_store() if algo == PROGRAM_ALGO else None
     return Scenario("cov_sweep_a%d" % algo,
-                    "%s under every address order and background on every shape" % name,
+                    "%s under every address order and background on every SRAM shape" % name,
                     "reduced", scenarios._reduced_faults(), runs, store=store)
 
 

@@ -145,14 +145,16 @@ def reduced_config(controller, algo, order, background, **options):
 
 def scenario_list():
     scenarios = []
-    everything = [0, 1, 2]
+    everything = diag.sram_memories("reduced")
+    controllers = diag.sram_controllers("reduced")
 
     # Every built-in algorithm on each shape
     for algo in march.BUILTIN:
-        configs = {c: reduced_config(c, algo, (algo + c) % 3, (algo + 2 * c) % 4) for c in range(3)}
+        configs = {c: reduced_config(c, algo, (algo + c) % 3, (algo + 2 * c) % 4)
+                   for c in controllers}
         scenarios.append(Scenario(
             "scn_algo%d" % algo,
-            "%s on every shape with stuck-at, coupling, deceptive read and retention faults"
+            "%s on every SRAM shape with stuck-at, coupling, deceptive read and retention faults"
             % march.ALGO_NAMES[algo], "reduced", _reduced_faults(),
             [Run(everything, configs)]))
 
@@ -160,8 +162,8 @@ def scenario_list():
     scenarios.append(Scenario(
         "scn_retention", "retention faults missed by March SS and found by March SS-R",
         "reduced", _retention_faults(),
-        [Run(everything, {c: reduced_config(c, 2, 0, 1) for c in range(3)}),
-         Run(everything, {c: reduced_config(c, 3, 0, 1) for c in range(3)})]))
+        [Run(everything, {c: reduced_config(c, 2, 0, 1) for c in controllers}),
+         Run(everything, {c: reduced_config(c, 3, 0, 1) for c in controllers})]))
 
     # Stop on fail with reruns
     faults = {2: _multi_faults()}
@@ -225,12 +227,12 @@ def scenario_list():
 
     # User program from the store
     scenarios.append(Scenario(
-        "scn_program", "user program with pauses from the program store on every shape",
+        "scn_program", "user program with pauses from the program store on every SRAM shape",
         "reduced", {0: [Fault("CFID", 0x7F0, 3, 0, 1, 0x7F1, 3)],
                     1: [Fault("TF", 0x1F, 2, 0)],
                     2: [Fault("DRDF", 0x40, 6, 1), Fault("AFMAP", 0x80, 0, 0, 0, 0x81)]},
         [Run(everything, {c: ControllerConfig(algo=33, order=c, background=3 - c, pause=4,
-                                              pause_shift=2) for c in range(3)})],
+                                              pause_shift=2) for c in controllers})],
         store=user_store()))
 
     # Default build

@@ -13,11 +13,13 @@ import fuse
 import gen_repair
 import march
 import repair
+import regmap
 import repair_phase
+import rom
 import secded
 from memory import Fault, Memory, Repair, run_stream
 from repair import COLUMN, ROW, FaultMap, Records, Spare
-from shapes import S32, S72, SHAPES, T128
+from shapes import R32, S32, S72, SHAPES, T128
 
 SEED = 4242
 failures = []
@@ -116,6 +118,36 @@ def test_shapes():
               == [0, shape.words - 1, 1, shape.words - 2], "%s complement order" % shape.name)
         check(shape.address_of(1, 0) == shape.compose(1, 0), "%s fast-row" % shape.name)
         check(shape.address_of(1, 1) == shape.compose(0, 1), "%s fast-column" % shape.name)
+
+
+def test_builds():
+    section("clusters of the builds")
+    for build, clusters in diag.BUILDS.items():
+        members = diag.cluster_members(build)
+        check(sum(len(m) for m in members) == sum(count for _, count in clusters),
+              "%s build memory count" % build)
+        check(all(diag.shape_of(build, index) is clusters[c][0]
+                  for c, indices in enumerate(members) for index in indices),
+              "%s build memory shapes" % build)
+    check([shape for shape, _ in diag.BUILDS["reduced"]] == [S72, T128, S32, R32],
+          "reduced build holds S72, T128, S32 and R32")
+    check(diag.sram_memories("reduced") == [0, 1, 2]
+          and diag.sram_controllers("reduced") == [0, 1, 2],
+          "the March scenarios of the reduced build leave the ROM out")
+
+    # The R32 addresses must match the ROM model's read order
+    check(R32.words == rom.WORDS and R32.bits == rom.BITS and R32.row_bits == rom.ROW_BITS,
+          "R32 size against the ROM model")
+    check(all(R32.address_of(count, 0) == rom.fast_row_address(count)
+              for count in range(R32.words)),
+          "R32 fast-row order against the ROM model")
+    check(all(R32.split(address) == rom.split(address) for address in range(R32.words)),
+          "R32 address fields against the ROM model")
+
+    # BUILD register fields: NUM_CLUSTERS 2:0, MEMORIES 10:4, FULL 16, SHAPES from 18
+    row = next(r for r in regmap.rows_for("reduced") if r[1] == "BUILD")
+    check(row[3] == 4 | 4 << 4 | 1 << 16 | 0 << 18 | 1 << 20 | 2 << 22 | 3 << 24,
+          "BUILD of the reduced Full build")
 
 
 def test_streams():
@@ -531,9 +563,10 @@ def test_repair_phase():
 
 def main():
     rng = random.Random(SEED)
-    for test in (test_secded, test_shapes, test_streams, test_fault_free, test_detection,
-                 test_semantics, test_segments, test_records, test_cam, test_search,
-                 test_hand_maps, test_fail_stream, test_fuse_records, test_repair_phase):
+    for test in (test_secded, test_shapes, test_builds, test_streams, test_fault_free,
+                 test_detection, test_semantics, test_segments, test_records, test_cam,
+                 test_search, test_hand_maps, test_fail_stream, test_fuse_records,
+                 test_repair_phase):
         test(rng) if test is test_secded else test()
     if failures:
         print("FAIL: %d model self-checks failed" % len(failures))

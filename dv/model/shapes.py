@@ -25,14 +25,14 @@ class Shape:
             return address >> 2, select
         if self.code == 1:
             return address & 0xFF, address >> 8
-        return address >> 2, address & 3
+        return address >> self.column_bits, address & (self.mux - 1)
 
     def compose(self, row, select):
         if self.code == 0:
             return (row << 2) | ((select & 1) << 1) | ((select >> 1) & 1)
         if self.code == 1:
             return (select << 8) | row
-        return (row << 2) | select
+        return (row << self.column_bits) | select
 
     def physical_row(self, row):
         if self.code == 1:
@@ -45,6 +45,8 @@ class Shape:
             return bit & 1
         if self.code == 1:
             return (bit >> 1) & 1
+        if self.code == 3:
+            return 0
         return (bit >> 2) & 1
 
     @property
@@ -107,6 +109,9 @@ class Shape:
 S72 = Shape("S72", 0, 2048, 72, 11, 9, 2, 4, 2, 2)
 T128 = Shape("T128", 1, 512, 128, 9, 8, 1, 2, 1, 2)
 S32 = Shape("S32", 2, 256, 32, 8, 6, 2, 4, 0, 0)
+R32 = Shape("R32", 3, 2048, 32, 11, 8, 3, 8, 0, 0)
 
+# The March algorithms and the fault model cover the SRAM shapes. The ROM has its
+# own model in rom.py, and R32 here only places it in a build.
 SHAPES = (S72, T128, S32)
-SHAPE_BY_NAME = {shape.name: shape for shape in SHAPES}
+SHAPE_BY_NAME = {shape.name: shape for shape in SHAPES + (R32,)}
