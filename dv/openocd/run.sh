@@ -25,8 +25,17 @@ if [ -z "$port" ]; then
 fi
 echo "simulation listens on port $port"
 
+# Take the SEGSEL length from the cluster count that the simulation reports
+clusters=$(sed -n 's/.* start, \([0-9]*\) clusters.*/\1/p' "$work/sim.log" | head -n 1)
+if [ -z "$clusters" ]; then
+  cat "$work/sim.log"
+  echo "TEST FAILED: openocd (simulation gave no cluster count)"
+  exit 1
+fi
+echo "simulation has $clusters clusters"
+
 # Read IDCODE, write and read back SEGSEL, shift BYPASS
-WM_RBB_PORT=$port timeout 90 openocd -f "$here/wm.cfg" -f "$here/scans.tcl" > "$work/openocd.log" 2>&1
+WM_RBB_PORT=$port WM_CLUSTERS=$clusters timeout 90 openocd -f "$here/wm.cfg" -f "$here/scans.tcl" > "$work/openocd.log" 2>&1
 openocd_rc=$?
 wait $sim_pid
 sim_rc=$?

@@ -16,10 +16,11 @@ set failures 0
 irscan wm.tap 0x1
 incr failures [expect "IDCODE" [drscan wm.tap 32 0] $wm_idcode]
 
-# Write SEGSEL, then read it back while writing the reset value
+# Write SEGSEL, one bit per cluster, then read it back while writing the reset value
+set segsel_bits $::env(WM_CLUSTERS)
 irscan wm.tap 0x4
-incr failures [expect "SEGSEL reset value" [drscan wm.tap 3 0x5] 0x1]
-incr failures [expect "SEGSEL written" [drscan wm.tap 3 0x1] 0x5]
+incr failures [expect "SEGSEL reset value" [drscan wm.tap $segsel_bits 0x5] 0x1]
+incr failures [expect "SEGSEL written" [drscan wm.tap $segsel_bits 0x1] 0x5]
 
 # Shift a byte through BYPASS
 irscan wm.tap 0xf

@@ -62,6 +62,15 @@ task automatic run_start(input [63:0] select, input [ALGO_W-1:0] algo, input bit
   reg_write(PATH_APB, 0, REG_RUN_CTRL, 32'd1 << RUN_CTRL_START_BIT, expect_error, "RUN_CTRL.START");
 endtask
 
+// The same with ROM read on the ROM controllers
+task automatic run_start_shapes(input [63:0] select, input [ALGO_W-1:0] algo, input bit expect_error);
+  integer c;
+  for (c = 0; c < NC; c = c + 1) reg_write(PATH_APB, 0, ctrl_word(c, CREG_CFG), cluster_algorithm(c, algo), 1'b0, "CFG");
+  reg_write(PATH_APB, 0, REG_RUN_SEL0, select[31:0], 1'b0, "RUN_SEL0");
+  reg_write(PATH_APB, 0, REG_RUN_SEL1, select[63:32], 1'b0, "RUN_SEL1");
+  reg_write(PATH_APB, 0, REG_RUN_CTRL, 32'd1 << RUN_CTRL_START_BIT, expect_error, "RUN_CTRL.START");
+endtask
+
 // Poll STATUS until no controller is busy
 task automatic run_wait(input string what);
   logic [31:0] status;
@@ -109,6 +118,7 @@ function automatic [63:0] cluster_enables(input integer c);
           cell_index = cell_index + 1;
           cluster_enables[2*cell_index+:2] = {m128_wcken[k], m128_we[k]};
         end
+        SHAPE_R32: cluster_enables[2*cell_index+:2] = {mr32_cken[k], mr32_me[k]};
         default: cluster_enables[2*cell_index+:2] = {m32_cken[k], m32_me[k]};
       endcase
       cell_index = cell_index + 1;
@@ -553,14 +563,15 @@ task automatic test_wrapper_hold();
     jtag_ir(TAP_IR_BYPASS, ir);
     if (!cluster_active(c)) fail($sformatf("cluster %0d: test_active low after the TAP handed back under CLAMP", c));
 
-    // SAFE: enables 0, functional requests dropped
+    // SAFE: enables 0, functional requests dropped; a ROM takes a read instead of the write
     note($sformatf("cluster %0d: SAFE", c));
     wsp_wir(c, WIR_SAFE, captured_wir);
     expect_enables_after(c, '0, HOLD_FIRST_EDGE, "SAFE");
     if (!cluster_active(c)) fail($sformatf("cluster %0d: test_active low under SAFE", c));
     fork
-      func_write(g, 3, {4{32'h5A5A_A5A5}});
-      expect_enables_stay(c, '0, 4, "functional write under SAFE");
+      if (rom_cluster(c)) func_read(g, 3, data, sec, ded);
+      else func_write(g, 3, {4{32'h5A5A_A5A5}});
+      expect_enables_stay(c, '0, 4, "functional request under SAFE");
     join
     func_read(g, 3, data, sec, ded);
     check_eq("functional read data under SAFE", data, 0);
@@ -571,11 +582,12 @@ task automatic test_wrapper_hold();
     clk_wait(4);
     if (!cluster_free(c)) fail($sformatf("cluster %0d: test_active high after BYPASS", c));
     enable_monitor = 1'b0;
-    func_write(g, 5, {4{32'h0123_4567}});
+    if (!rom_cluster(c)) func_write(g, 5, {4{32'h0123_4567}});
     func_read(g, 5, data, sec, ded);
     case (wm_cl_shape(CL_SHAPE, c))
       SHAPE_S72: check_eq("functional read after hold", data, {2{32'h0123_4567}});
       SHAPE_T128: check_eq("functional read after hold", data, {4{32'h0123_4567}});
+      SHAPE_R32: check_eq("functional read of the ROM image after hold", data, rom_image_word(5));
       default: check_eq("functional read after hold", data, 32'h0123_4567);
     endcase
     clk_wait(1);
@@ -859,16 +871,18 @@ task automatic test_reg_collide();
   integer final_apb[0:SWEEP-1];
   integer rises[0:SWEEP-1];
   integer i;
+  integer last;
 
-  // Set IRQ_STATUS.DONE of the cluster-2 controller (or the last one) with a short run
+  // Set IRQ_STATUS.DONE of the last SRAM controller with a short run
   note("run to set an IRQ_STATUS bit");
-  run_start(64'h1 << wm_cl_first(CL_MEMS, NC - 1), ALGO_MATS_PLUS, 1'b0);
+  last = last_sram_cluster();
+  run_start(64'h1 << wm_cl_first(CL_MEMS, last), ALGO_MATS_PLUS, 1'b0);
   run_wait("setup run");
   reg_read(PATH_APB, 0, REG_IRQ_STATUS, data);
-  if (!data[NC-1]) fail("IRQ_STATUS.DONE of the last controller not set after its run");
+  if (!data[last]) fail("IRQ_STATUS.DONE of the last SRAM controller not set after its run");
 
   // The WDR write enables that bit (irq high), the APB write enables only ABORT (irq low)
-  wdr_value = 32'h1 << (NC - 1);
+  wdr_value = 32'h1 << last;
   apb_value = 32'h1 << IRQ_ABORT_BIT;
   wsp_regacc_select(0);
 
@@ -1282,7 +1296,7 @@ task automatic test_sched_random();
 
     // Run with the budget checker on
     u_checks.budget_check_start(budget, weights);
-    run_start(select, ALGO_MATS_PLUS, 1'b0);
+    run_start_shapes(select, ALGO_MATS_PLUS, 1'b0);
     run_wait($sformatf("round %0d", round));
     u_checks.budget_check_stop();
     note($sformatf("round %0d: peak weight under test %0d", round, u_checks.peak_weight));

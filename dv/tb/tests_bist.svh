@@ -57,7 +57,12 @@ task automatic bist_read(input [REG_ADDR_W-1:0] word, output [31:0] data);
 endtask
 
 function automatic string shape_name(input integer shape);
-  shape_name = shape == SHAPE_S72 ? "S72" : shape == SHAPE_T128 ? "T128" : "S32";
+  case (shape)
+    SHAPE_S72: shape_name = "S72";
+    SHAPE_T128: shape_name = "T128";
+    SHAPE_R32: shape_name = "R32";
+    default: shape_name = "S32";
+  endcase
 endfunction
 
 function automatic string algorithm_name(input integer algorithm);
@@ -66,6 +71,7 @@ function automatic string algorithm_name(input integer algorithm);
     1: algorithm_name = "March C-";
     2: algorithm_name = "March SS";
     3: algorithm_name = "March SS-R";
+    4: algorithm_name = "ROM read";
     default: algorithm_name = $sformatf("program %0d", algorithm - 32);
   endcase
 endfunction
@@ -82,6 +88,9 @@ generate
   end
   for (access_index = 0; access_index < N32; access_index = access_index + 1) begin : g_access32
     assign macro_access[shape_global(SHAPE_S32, access_index)] = m32_me[access_index];
+  end
+  for (access_index = 0; access_index < NR32; access_index = access_index + 1) begin : g_access_r32
+    assign macro_access[shape_global(SHAPE_R32, access_index)] = mr32_me[access_index];
   end
 endgenerate
 
@@ -243,6 +252,73 @@ function automatic integer cluster_stages(input integer c);
   cluster_stages = wm_cl_max_stage(CL_STAGES, CL_MEMS, c);
 endfunction
 
+// ROM clusters
+
+function automatic bit rom_cluster(input integer c);
+  rom_cluster = wm_cl_shape(CL_SHAPE, c) == SHAPE_R32;
+endfunction
+
+// ROM read is the only algorithm an R32 controller accepts, so it stands in for
+// the March algorithm of a test that runs every controller
+function automatic [ALGO_W-1:0] cluster_algorithm(input integer c, input [ALGO_W-1:0] algorithm);
+  cluster_algorithm = rom_cluster(c) ? ALGO_ROM_READ : algorithm;
+endfunction
+
+// Every controller with its shape's form of one setting; a ROM takes the default order and background
+task automatic bist_set_controllers(input [5:0] algorithm, input [1:0] order, input [1:0] background);
+  for (int c = 0; c < NC; c = c + 1)
+    if (rom_cluster(c)) bist_set_controller(c, ALGO_ROM_READ, ORDER_FAST_ROW, BG_SOLID);
+    else bist_set_controller(c, algorithm, order, background);
+endtask
+
+// Highest cluster of SRAMs, which takes the tests' runs on the last controller
+function automatic integer last_sram_cluster();
+  last_sram_cluster = 0;
+  for (int c = 0; c < NC; c = c + 1) if (!rom_cluster(c)) last_sram_cluster = c;
+endfunction
+
+// Memories of the SRAM clusters
+function automatic logic [63:0] sram_memories();
+  sram_memories = '0;
+  for (int g = 0; g < NM; g = g + 1) if (!rom_cluster(mem_cluster(g))) sram_memories[g] = 1'b1;
+endfunction
+
+// Word of the reference model's ROM image, which every ROM of the testbench holds
+logic [R32_DW-1:0] rom_image_words[0:(1 << R32_AW) - 1];
+bit rom_image_loaded;
+
+initial begin : rom_image_load
+  rom_image_loaded = 1'b0;
+  if (NR32 > 0) begin
+    $readmemh({CASES_FOLDER, "/rom_image.hex"}, rom_image_words);
+    rom_image_loaded = !$isunknown(rom_image_words[0]) && !$isunknown(rom_image_words[(1 << R32_AW) - 1]);
+  end
+end
+
+function automatic [MAX_DW-1:0] rom_image_word(input integer address);
+  rom_image_word = '0;
+  rom_image_word[R32_DW-1:0] = rom_image_words[address];
+endfunction
+
+// A functional access of memory g at an address: write and read back on an SRAM,
+// read against the image on a ROM
+task automatic func_check(input integer g, input [MAX_AW-1:0] address, input string what);
+  logic [MAX_DW-1:0] word;
+  logic [MAX_DW-1:0] seen;
+  bit sec;
+  bit ded;
+  if (mem_shape(g) == SHAPE_R32) begin
+    if (!rom_image_loaded) fail("ROM image not loaded");
+    func_read(g, address, seen, sec, ded);
+    check_eq($sformatf("ROM %0d functional read of 0x%0h %s", g, address, what), seen, rom_image_word(address));
+  end else begin
+    word = random_word(g);
+    func_write(g, address, word);
+    func_read(g, address, seen, sec, ded);
+    check_eq($sformatf("memory %0d read back of 0x%0h %s", g, address, what), seen, word);
+  end
+endtask
+
 // Register path from the plusargs
 
 task automatic bist_use_path();
@@ -280,16 +356,17 @@ task automatic test_bist_scenario();
   scenario_run_file(file, only, 1'b0);
 endtask
 
-// Test time of every built-in algorithm on every shape, one controller at a time
+// Test time of every March algorithm on every SRAM shape, one controller at a time
 
 task automatic test_bist_time();
   integer algorithm;
   integer only;
   integer c;
   if (!$value$plusargs("ALGO=%d", only)) only = -1;
-  for (algorithm = 0; algorithm < NUM_BUILTIN; algorithm = algorithm + 1)
+  for (algorithm = 0; algorithm < ALGO_ROM_READ; algorithm = algorithm + 1)
     if (only < 0 || only == algorithm)
-      for (c = 0; c < NC; c = c + 1) scenario_run_file($sformatf("%s/scn_algo%0d.txt", CASES_FOLDER, algorithm), c, 1'b1);
+      for (c = 0; c < NC; c = c + 1)
+        if (!rom_cluster(c)) scenario_run_file($sformatf("%s/scn_algo%0d.txt", CASES_FOLDER, algorithm), c, 1'b1);
 endtask
 
 // Abort in mid-element
@@ -354,7 +431,7 @@ task automatic test_bist_abort();
 
   // Abort every controller with ABORT_ALL
   note("ABORT_ALL with every controller running");
-  for (c = 0; c < NC; c = c + 1) bist_set_controller(c, ALGO_MARCH_CM, ORDER_FAST_ROW, BG_SOLID);
+  bist_set_controllers(ALGO_MARCH_CM, ORDER_FAST_ROW, BG_SOLID);
   bist_select((64'd1 << NM) - 1);
   bist_start();
   wait_test_access((4'd1 << NC) - 1, 2000);
@@ -370,15 +447,16 @@ task automatic test_bist_abort();
 
   // A new start clears ABORTED and runs to the end
   note("clean run after the aborts");
-  bist_select(64'd1 << wm_cl_first(CL_MEMS, NC - 1));
-  bist_set_controller(NC - 1, ALGO_MATS_PLUS, ORDER_FAST_ROW, BG_SOLID);
+  c = last_sram_cluster();
+  bist_select(64'd1 << wm_cl_first(CL_MEMS, c));
+  bist_set_controller(c, ALGO_MATS_PLUS, ORDER_FAST_ROW, BG_SOLID);
   bist_start();
   bist_read(REG_STATUS, data);
   check_eq("STATUS.ABORTED after a new start", data[STATUS_ABORTED_BIT], 1'b0);
   bist_wait_idle(20000);
-  for (g = 0; g < NM; g = g + 1) check_result(g, mem_cluster(g) == NC - 1 && g == wm_cl_first(CL_MEMS, NC - 1) ? RES_PASS : RES_NOT_RUN);
+  for (g = 0; g < NM; g = g + 1) check_result(g, g == wm_cl_first(CL_MEMS, c) ? RES_PASS : RES_NOT_RUN);
   bist_read(REG_STATUS, data);
-  check_eq("STATUS.DONE after the clean run", data[STATUS_DONE_LSB+NC-1], 1'b1);
+  check_eq("STATUS.DONE after the clean run", data[STATUS_DONE_LSB+c], 1'b1);
   check_eq("STATUS.ABORTED after the clean run", data[STATUS_ABORTED_BIT], 1'b0);
 endtask
 
@@ -390,7 +468,7 @@ task automatic test_bist_abort_queued();
   integer c;
   integer first;
 
-  c = NC - 1;
+  c = last_sram_cluster();
   first = wm_cl_first(CL_MEMS, c);
   mem_clear_all_faults();
   note($sformatf("controller %0d with its memories in batches of three, aborted in the first", c));
@@ -427,7 +505,7 @@ task automatic test_bist_safe_abort();
   integer c;
 
   held = 0;
-  other = NC - 1;
+  other = last_sram_cluster();
   mem_clear_all_faults();
   for (c = 0; c < NC; c = c + 1) bist_set_controller(c, ALGO_MARCH_CM, ORDER_FAST_ROW, BG_CHECKER);
   bist_write(REG_IRQ_ENABLE, 32'd1 << IRQ_ABORT_BIT);
@@ -535,10 +613,29 @@ task automatic write_read_back(input integer g, input integer count);
   end
 endtask
 
+// Reads of a ROM against the image: the first and last word and random ones
+task automatic rom_read_back(input integer g, input integer count);
+  logic [MAX_AW-1:0] address;
+  logic [MAX_DW-1:0] seen;
+  bit sec;
+  bit ded;
+  if (!rom_image_loaded) fail("ROM image not loaded");
+  for (int i = 0; i < count; i = i + 1) begin
+    address = i == 0 ? 0 : i == 1 ? memory_words(g) - 1 : $urandom % memory_words(g);
+    func_read(g, address, seen, sec, ded);
+    check_eq($sformatf("ROM %0d functional read of 0x%0h", g, address), seen, rom_image_word(address));
+  end
+endtask
+
 task automatic test_func_traffic();
   integer g;
   check_eq("test_active outside test", test_active, '0);
   for (g = 0; g < NM; g = g + 1) begin
+    if (mem_shape(g) == SHAPE_R32) begin
+      note($sformatf("functional reads on ROM %0d", g));
+      rom_read_back(g, NM > 8 ? 4 : 16);
+      continue;
+    end
     note($sformatf("functional writes and reads on memory %0d (%s)", g, shape_name(mem_shape(g))));
     write_read_back(g, NM > 8 ? 4 : 16);
   end
@@ -735,6 +832,7 @@ task automatic test_bist_func_concurrent();
 
   mem_clear_all_faults();
   for (c = 0; c < NC; c = c + 1) begin
+    if (rom_cluster(c)) continue;
     tested = wm_cl_first(CL_MEMS, c);
     busy = tested + wm_cl_mems(CL_MEMS, c) - 1;
     note($sformatf("run on memory %0d while memory %0d of cluster %0d carries traffic", tested, busy, c));

@@ -51,7 +51,7 @@ task automatic test_run_algo_refused();
   invalid = '{6'd4, 6'd5, 6'd31, 6'd56, 6'd57, 6'd63};
   target = 1 % NC;
   first = wm_cl_first(CL_MEMS, 0);
-  last = wm_cl_first(CL_MEMS, NC - 1);
+  last = wm_cl_first(CL_MEMS, last_sram_cluster());
 
   // Run a valid algorithm first so that RESULT and DONE hold values
   note($sformatf("MATS+ on memory %0d to give RESULT and STATUS.DONE a value", last));

@@ -114,10 +114,18 @@ task automatic iso_secded_check();
 endtask
 
 // Accessors by shape. The backdoor reaches the first memory of each shape, so
-// these tests run on the reduced build. A new shape adds its case here.
+// these tests run on the reduced build. A new shape adds its case here. The
+// ROM takes the holds and runs without traffic, and its isolation is checked by
+// the ROM tests.
 function automatic bit iso_reachable(input integer g);
   iso_reachable = mem_local(g) == 0 && (mem_shape(g) == SHAPE_S72 || mem_shape(g) == SHAPE_T128 ||
                                         mem_shape(g) == SHAPE_S32);
+endfunction
+
+// Memories that carry the traffic
+function automatic logic [63:0] iso_traffic_mask();
+  iso_traffic_mask = '0;
+  for (int g = 0; g < NM; g = g + 1) iso_traffic_mask[g] = iso_reachable(g);
 endfunction
 
 function automatic [MAX_DW-1:0] iso_raw(input integer g, input integer address);
@@ -256,6 +264,7 @@ task automatic iso_fill();
   logic [MAX_DW-1:0] word;
   integer stride;
   for (int g = 0; g < NM; g = g + 1) begin
+    if (!iso_reachable(g)) continue;
     stride = memory_words(g) / ISO_ADDRESSES;
     for (int n = 0; n < ISO_ADDRESSES; n = n + 1) begin
       iso_address[g][n] = n * stride + $urandom % stride;
@@ -422,10 +431,11 @@ task automatic iso_traffic_start(input integer mode, input bit quiet);
   iso_clear();
   iso_stop = 1'b0;
   for (int g = 0; g < NM; g = g + 1)
-    fork
-      automatic integer m = g;
-      iso_traffic(m, mode, quiet);
-    join_none
+    if (iso_reachable(g))
+      fork
+        automatic integer m = g;
+        iso_traffic(m, mode, quiet);
+      join_none
   clk_wait(ISO_SETTLE);
 endtask
 
@@ -624,6 +634,7 @@ task automatic test_iso_hold(input [WIR_W-1:0] instruction, input integer mode);
   // Check the isolation edges of each memory
   reference = -1;
   for (int g = 0; g < NM; g = g + 1) begin
+    if (!iso_reachable(g)) continue;
     iso_summary(g, 1, mode == ISO_WRITE_READ);
     edges = iso_edges(entry_update, iso_rise_time[g]);
     note($sformatf("memory %0d isolated on clk edge %0d after the update edge, free on clk edge %0d after the next",
@@ -666,8 +677,8 @@ task automatic test_iso_run();
   iso_fill();
   bist_use_path();
   for (int c = 0; c < NC; c = c + 1) bist_set_controller(c, ALGO_MARCH_CM, ORDER_FAST_ROW, BG_CHECKER);
-  bist_select(iso_all());
-  note("run of every memory with a read every cycle on each");
+  bist_select(iso_traffic_mask());
+  note("run of every SRAM with a read every cycle on each");
   iso_traffic_start(ISO_READS, 1'b0);
   bist_start();
   n = 0;
@@ -675,7 +686,7 @@ task automatic test_iso_run();
   while (!entered && n < ISO_LIMIT) begin
     @(negedge clk);
     entered = 1'b1;
-    for (int g = 0; g < NM; g = g + 1) if (iso_entries[g] == 0) entered = 1'b0;
+    for (int g = 0; g < NM; g = g + 1) if (iso_reachable(g) && iso_entries[g] == 0) entered = 1'b0;
     n = n + 1;
   end
   if (!entered) fail($sformatf("not every memory entered isolation within %0d cycles of the start", ISO_LIMIT));
@@ -685,7 +696,7 @@ task automatic test_iso_run();
   bist_wait_idle(40000);
   iso_wait(iso_all(), 1'b0, 100, "after the abort");
   iso_traffic_stop();
-  for (int g = 0; g < NM; g = g + 1) iso_summary(g, -1, 1'b0);
+  for (int g = 0; g < NM; g = g + 1) if (iso_reachable(g)) iso_summary(g, -1, 1'b0);
   bist_read(REG_STATUS, data);
   check_eq("STATUS.BUSY after the abort", data[STATUS_BUSY_LSB+:4], 4'd0);
 endtask
@@ -702,12 +713,12 @@ task automatic test_iso_fuse();
   iso_secded_check();
   iso_fill();
   for (int g = 0; g < NM; g = g + 1) begin
-    if (mem_shape(g) == SHAPE_S32) continue;
-    note($sformatf("REPAIR_SEL read of memory %0d with a read every cycle on every memory", g));
+    if (!wm_shape_repairable(mem_shape(g))) continue;
+    note($sformatf("REPAIR_SEL read of memory %0d with a read every cycle on every SRAM", g));
     iso_traffic_start(ISO_READS, 1'b1);
     read_segment(g, fields);
     iso_traffic_stop();
-    for (int m = 0; m < NM; m = m + 1) iso_summary(m, m == g ? 1 : 0, 1'b0);
+    for (int m = 0; m < NM; m = m + 1) if (iso_reachable(m)) iso_summary(m, m == g ? 1 : 0, 1'b0);
   end
 
   // Repair a T128 cell to leave the memory pending
@@ -727,7 +738,7 @@ task automatic test_iso_fuse();
   fuse_program();
   wait_fuse_idle(200000);
   iso_traffic_stop();
-  for (int m = 0; m < NM; m = m + 1) iso_summary(m, m == t128 ? -1 : 0, 1'b0);
+  for (int m = 0; m < NM; m = m + 1) if (iso_reachable(m)) iso_summary(m, m == t128 ? -1 : 0, 1'b0);
 endtask
 `endif
 
@@ -764,6 +775,7 @@ task automatic hold_first_read(input logic [63:0] held);
   logic [MAX_AW-1:0] address[0:63];
   bit active[0:63];
   for (int g = 0; g < NM; g = g + 1) begin
+    if (!iso_reachable(g)) continue;
     address[g] = iso_address[g][g%ISO_ADDRESSES];
     active[g] = test_active[g] === 1'b1;
     iso_drive(g, ISO_READ, address[g], '0);
@@ -771,7 +783,8 @@ task automatic hold_first_read(input logic [63:0] held);
   #1;
   note($sformatf("functional reads in the first cycle with func_rst_n high, test_active 0x%0h", test_active));
   for (int g = 0; g < NM; g = g + 1)
-    if (held[g]) begin
+    if (!iso_reachable(g)) continue;
+    else if (held[g]) begin
       check_eq($sformatf("test_active of held memory %0d in the first cycle with func_rst_n high", g), active[g], 1'b1);
       if (!iso_macro_idle(g)) fail($sformatf("macro port of held memory %0d enabled by the first read after rst_n", g));
     end else begin
@@ -781,6 +794,7 @@ task automatic hold_first_read(input logic [63:0] held);
     end
   @(negedge clk);
   for (int g = 0; g < NM; g = g + 1) begin
+    if (!iso_reachable(g)) continue;
     iso_drive(g, ISO_NONE, '0, '0);
     if (held[g]) iso_compare(g, iso_outputs(g), '0, "read data of a held memory after the first read");
     else
@@ -792,6 +806,7 @@ endtask
 task automatic test_hold_reset(input [WIR_W-1:0] instruction, input integer free);
   logic [MAX_CLUSTERS-1:0] clusters;
   logic [63:0] held;
+  logic [63:0] held_srams;
   logic [63:0] free_mask;
   logic [31:0] data;
   logic [MAX_DW-1:0] word;
@@ -806,6 +821,7 @@ task automatic test_hold_reset(input [WIR_W-1:0] instruction, input integer free
   clusters = iso_clusters(free);
   held = iso_members(clusters);
   free_mask = iso_all() & ~held;
+  held_srams = held & iso_traffic_mask();
 
   // Reach the registers over APB, in Lean over the free cluster's WSP
   if (LEAN) begin
@@ -854,10 +870,12 @@ task automatic test_hold_reset(input [WIR_W-1:0] instruction, input integer free
       hold_first_read(held);
     end
     begin
-      // Start at once, in Full during the power-on load
-      if (LEAN) hold_start(held, 1'b1, RUN_ERR_HELD, "issued right after rst_n");
+      // Start at once, in Full during the power-on load. The starts select the held SRAMs
+      // alone, because the ROM controller's CFG.ALGO is 0 after rst_n, which is invalid
+      // for it, and the specification gives no order between two refusal reasons.
+      if (LEAN) hold_start(held_srams, 1'b1, RUN_ERR_HELD, "issued right after rst_n");
       else begin
-        hold_start(held, 1'b1, RUN_ERR_NOT_READY, "during the power-on load");
+        hold_start(held_srams, 1'b1, RUN_ERR_NOT_READY, "during the power-on load");
         bist_read(REG_STATUS, data);
         if (data[STATUS_REPAIR_READY_BIT]) fail("power-on load over before the start during it was checked");
       end
@@ -867,7 +885,7 @@ task automatic test_hold_reset(input [WIR_W-1:0] instruction, input integer free
   // Start after REPAIR_READY
   bist_read(REG_STATUS, data);
   check_eq("STATUS.REPAIR_READY after func_rst_n", data[STATUS_REPAIR_READY_BIT], 1'b1);
-  hold_start(held, 1'b1, RUN_ERR_HELD, "of held memories after REPAIR_READY");
+  hold_start(held_srams, 1'b1, RUN_ERR_HELD, "of held memories after REPAIR_READY");
   hold_start(free_mask, 1'b0, RUN_ERR_NONE, "of the free memory after REPAIR_READY");
   bist_write(REG_RUN_CTRL, 32'd1 << RUN_CTRL_ABORT_ALL_BIT);
   bist_wait_idle(40000);
@@ -880,6 +898,7 @@ task automatic test_hold_reset(input [WIR_W-1:0] instruction, input integer free
   iso_tap_wir(clusters, WIR_BYPASS, 1'b1, instruction);
   iso_wait(iso_all(), 1'b0, 40, "after WS_BYPASS");
   for (int g = 0; g < NM; g = g + 1) begin
+    if (!iso_reachable(g)) continue;
     word = random_word(g);
     func_write(g, iso_address[g][0], word);
     func_read(g, iso_address[g][0], seen, sec, ded);
@@ -892,7 +911,7 @@ endtask
 task automatic run_isolation_test(input string name, output bit found);
   bist_defaults();
   found = 1'b1;
-  if (NM != 3 || !iso_reachable(0) || !iso_reachable(1) || !iso_reachable(2)) begin
+  if (iso_traffic_mask() != sram_memories()) begin
     if (name.substr(0, 3) == "iso_" || name.substr(0, 4) == "hold_") begin
       fail("the isolation tests need the reduced build");
       return;

@@ -100,7 +100,7 @@ task automatic test_lean_regs();
   check_eq("BUDGET after rst_n", data, BUDGET_RESET);
 endtask
 
-// Start March SS on every memory through a register path
+// Start March SS, or ROM read on a ROM, on every memory through a register path
 task automatic lean_start_all(input integer path, input integer c);
   integer controller;
   logic [63:0] select;
@@ -108,7 +108,7 @@ task automatic lean_start_all(input integer path, input integer c);
   bit error;
 
   for (controller = 0; controller < NC; controller = controller + 1)
-    reg_write(path, c, ctrl_word(controller, CREG_CFG), ALGO_MARCH_SS, 1'b0, "CFG");
+    reg_write(path, c, ctrl_word(controller, CREG_CFG), cluster_algorithm(controller, ALGO_MARCH_SS), 1'b0, "CFG");
   select = '0;
   select[NM-1:0] = '1;
   reg_write(path, c, REG_RUN_SEL0, select[31:0], 1'b0, "RUN_SEL0");
@@ -127,11 +127,7 @@ task automatic lean_reset_case(input string kind, input integer c);
   logic [WDR_REG_W-1:0] captured;
   logic [31:0] data;
   logic [31:0] mark;
-  logic [MAX_DW-1:0] word;
-  logic [MAX_DW-1:0] seen;
   bit error;
-  bit sec;
-  bit ded;
   bit idle;
   integer path;
   integer host;
@@ -199,10 +195,7 @@ task automatic lean_reset_case(input string kind, input integer c);
       begin
         g = wm_cl_first(CL_MEMS, c);
         while (func_rst_n !== 1'b1) @(posedge clk);
-        word = random_word(g);
-        func_write(g, 3, word);
-        func_read(g, 3, seen, sec, ded);
-        check_eq($sformatf("memory %0d written in the first cycle after rst_n", g), seen, word);
+        func_check(g, 3, "in the first cycle after rst_n");
       end
     join
 

@@ -624,7 +624,7 @@ always @(posedge clk) begin : port_static_check
 end
 
 // Functional traffic on one memory while stop is clear; an op that meets the
-// memory's isolation leaves its word unknown
+// memory's isolation leaves its word unknown. A ROM takes reads of its image alone.
 task automatic traffic(input integer g, input logic [MAX_AW-1:0] addresses[$], output integer ops,
                        output integer isolated);
   logic [MAX_DW-1:0] shadow[$];
@@ -633,18 +633,20 @@ task automatic traffic(input integer g, input logic [MAX_AW-1:0] addresses[$], o
   bit sec;
   bit ded;
   bit touched;
+  bit rom;
   integer n;
   ops = 0;
   isolated = 0;
+  rom = mem_shape(g) == SHAPE_R32;
   foreach (addresses[i]) begin
-    shadow.push_back(random_word(g));
+    shadow.push_back(rom ? rom_image_word(addresses[i]) : random_word(g));
     known.push_back(1'b1);
-    func_write(g, addresses[i], shadow[i]);
+    if (!rom) func_write(g, addresses[i], shadow[i]);
   end
   while (!traffic_stop) begin
     n = $urandom % addresses.size();
     touched = test_active[g];
-    if ($urandom % 2) begin
+    if (!rom && $urandom % 2) begin
       shadow[n] = random_word(g);
       func_write(g, addresses[n], shadow[n]);
       touched = touched | test_active[g];
@@ -876,8 +878,26 @@ always @(posedge clk) begin : load_watch
   end
 end
 
+// One functional read of a ROM, checked at its macro port and against the image
+task automatic load_rom_request(input integer g);
+  logic [MAX_AW-1:0] address;
+  integer k;
+  k = mem_local(g);
+  address = (g * 37 + 5) % memory_words(g);
+  @(negedge clk);
+  fr32_me[k] = 1'b1;
+  fr32_addr[k*R32_AW+:R32_AW] = address[R32_AW-1:0];
+  #1;
+  check_eq($sformatf("ROM %0d macro read during the load", g), {mr32_me[k], mr32_cken[k], mr32_addr[k*R32_AW+:R32_AW]},
+           {2'b11, address[R32_AW-1:0]});
+  @(negedge clk);
+  func_idle(g);
+  check_eq($sformatf("ROM %0d read data during the load", g), fr32_rdata[k*R32_DW+:R32_DW],
+           rom_image_word(address) & 32'hFFFF_FFFF);
+endtask
+
 // One functional write and read per memory outside the hold, each checked at
-// the macro port in the cycle it is driven
+// the macro port in the cycle it is driven; a ROM takes the read alone
 task automatic load_requests(input integer held, output integer checked);
   logic [MAX_DW-1:0] data;
   logic [MAX_AW-1:0] address;
@@ -885,6 +905,11 @@ task automatic load_requests(input integer held, output integer checked);
   checked = 0;
   for (int g = 0; g < NM; g = g + 1) begin
     if (held >= 0 && mem_cluster(g) == held) continue;
+    if (mem_shape(g) == SHAPE_R32) begin
+      load_rom_request(g);
+      checked = checked + 1;
+      continue;
+    end
     k = mem_local(g);
     address = (g * 37 + 5) % memory_words(g);
     data = {$urandom, $urandom, $urandom, $urandom};
@@ -989,7 +1014,7 @@ task automatic reset_watch(input integer held);
   note($sformatf("power-on load watched: %0d cycles of test_active on memories outside a hold, %0d of a held memory without it",
                  load_watch_active, load_watch_held));
   for (int g = 0; g < NM; g = g + 1) begin
-    if (mem_shape(g) == SHAPE_S32) continue;
+    if (!wm_shape_repairable(mem_shape(g))) continue;
     note($sformatf("memory %0d repair ports changed in %0d cycles, now 0x%016h", g, load_watch_changes[g],
                    in_service(port_fields(g))));
     if (in_service(port_fields(g)) != '0 && load_watch_changes[g] == 0)

@@ -69,8 +69,9 @@ endtask
 // Normal elements of a built-in algorithm
 function automatic integer algorithm_elements(input integer algorithm);
   case (algorithm)
-    0: algorithm_elements = 3;
-    3: algorithm_elements = 7;
+    ALGO_MATS_PLUS: algorithm_elements = 3;
+    ALGO_MARCH_SSR: algorithm_elements = 7;
+    ALGO_ROM_READ: algorithm_elements = 2;
     default: algorithm_elements = 6;
   endcase
 endfunction
