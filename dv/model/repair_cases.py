@@ -649,10 +649,14 @@ def script_list():
         "reduced", {1: {0: [cell(S72, 300, 0, 9, 1)], 1: [cell(T128, 44, 0, 3, 1)]}},
         [("preload", ones(image))] + setup((0,)) + [("run", [0, 1], 0)]))
 
+    # Records naming the S32 memory and the ROM, neither of which has spares
     impossible = fuse.encode(T128, 2, {1: 3})
-    image = impossible + [0] * (fuse.LONGEST - len(impossible)) + good + later
+    rom_record = fuse.encode(T128, 3, {0: 17})
+    image = (impossible + [0] * (fuse.LONGEST - len(impossible))
+             + rom_record + [0] * (fuse.LONGEST - len(rom_record)) + good + later)
     scripts.append(Script(
-        "fuse_bad_index", "a record naming a memory without spares at power-on",
+        "fuse_bad_index", "records naming the S32 memory and the ROM, which have no spares, "
+        "at power-on",
         "reduced", {1: {1: [cell(T128, 44, 1, 90, 0)]}},
         [("preload", ones(image))] + setup((1,)) + [("run", [0, 1, 2], 0)]))
 
