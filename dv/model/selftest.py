@@ -148,6 +148,9 @@ def test_builds():
     row = next(r for r in regmap.rows_for("reduced") if r[1] == "BUILD")
     check(row[3] == 4 | 4 << 4 | 1 << 16 | 0 << 18 | 1 << 20 | 2 << 22 | 3 << 24,
           "BUILD of the reduced Full build")
+    resets = {r[1]: r[3] for r in regmap.rows_for("reduced")}
+    check([resets["CTRL%d.CFG" % c] for c in range(4)] == [0, 0, 0, 4],
+          "CFG resets to ROM read on the R32 controller alone")
 
 
 def test_streams():

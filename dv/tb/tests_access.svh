@@ -619,7 +619,7 @@ task automatic test_reg_map(input integer path, input integer c);
     check_rw(path, c, REG_WEIGHT0 + n, weight_mask(n), WEIGHT_RESET & weight_mask(n), $sformatf("WEIGHT%0d", n));
   for (n = 0; n < PROG_WORDS; n = n + 1) check_rw(path, c, REG_PROG0 + n, 32'hF_FFFF, 32'h0, $sformatf("PROG%0d", n));
   for (n = 0; n < NC; n = n + 1) begin
-    check_rw(path, c, ctrl_word(n, CREG_CFG), cfg_mask(n), 32'h0, $sformatf("CFG%0d", n));
+    check_rw(path, c, ctrl_word(n, CREG_CFG), cfg_mask(n), cfg_reset(n), $sformatf("CFG%0d", n));
     check_rw(path, c, ctrl_word(n, CREG_PAUSE), 32'hFFFF, PAUSE_RESET, $sformatf("PAUSE%0d", n));
     check_rw(path, c, ctrl_word(n, CREG_DIAG_START), 32'hFFFF, 32'h0, $sformatf("DIAG_START%0d", n));
     check_rw(path, c, ctrl_word(n, CREG_STOP_AT), 32'h7_FFFF, 32'h0, $sformatf("STOP_AT%0d", n));
@@ -701,7 +701,7 @@ task automatic check_reg_values(input integer path, input integer c);
   for (n = 0; n < NUM_RESULT_REGS; n = n + 1) reg_expect(path, c, REG_RESULT0 + n, 32'h0, $sformatf("RESULT%0d", n));
   for (n = 0; n < PROG_WORDS; n = n + 1) reg_expect(path, c, REG_PROG0 + n, 32'h0, $sformatf("PROG%0d", n));
   for (n = 0; n < NC; n = n + 1) begin
-    reg_expect(path, c, ctrl_word(n, CREG_CFG), 32'h0, $sformatf("CFG%0d", n));
+    reg_expect(path, c, ctrl_word(n, CREG_CFG), cfg_reset(n), $sformatf("CFG%0d", n));
     reg_expect(path, c, ctrl_word(n, CREG_PAUSE), PAUSE_RESET, $sformatf("PAUSE%0d", n));
     reg_expect(path, c, ctrl_word(n, CREG_DIAG_START), 32'h0, $sformatf("DIAG_START%0d", n));
     reg_expect(path, c, ctrl_word(n, CREG_STOP_AT), 32'h0, $sformatf("STOP_AT%0d", n));
@@ -718,6 +718,11 @@ endtask
 // CFG.REPAIR exists on clusters of a shape with spares
 function automatic [31:0] cfg_mask(input integer c);
   cfg_mask = wm_shape_repairable(wm_cl_shape(CL_SHAPE, c)) ? 32'h1_FFFF : 32'hFFFF;
+endfunction
+
+// CFG of an R32 controller resets to ROM read
+function automatic [31:0] cfg_reset(input integer c);
+  cfg_reset = rom_cluster(c) ? 32'(CFG_ROM_RESET) : 32'h0;
 endfunction
 
 task automatic test_reg_apb();

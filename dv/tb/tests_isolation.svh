@@ -806,7 +806,6 @@ endtask
 task automatic test_hold_reset(input [WIR_W-1:0] instruction, input integer free);
   logic [MAX_CLUSTERS-1:0] clusters;
   logic [63:0] held;
-  logic [63:0] held_srams;
   logic [63:0] free_mask;
   logic [31:0] data;
   logic [MAX_DW-1:0] word;
@@ -821,7 +820,6 @@ task automatic test_hold_reset(input [WIR_W-1:0] instruction, input integer free
   clusters = iso_clusters(free);
   held = iso_members(clusters);
   free_mask = iso_all() & ~held;
-  held_srams = held & iso_traffic_mask();
 
   // Reach the registers over APB, in Lean over the free cluster's WSP
   if (LEAN) begin
@@ -870,12 +868,10 @@ task automatic test_hold_reset(input [WIR_W-1:0] instruction, input integer free
       hold_first_read(held);
     end
     begin
-      // Start at once, in Full during the power-on load. The starts select the held SRAMs
-      // alone, because the ROM controller's CFG.ALGO is 0 after rst_n, which is invalid
-      // for it, and the specification gives no order between two refusal reasons.
-      if (LEAN) hold_start(held_srams, 1'b1, RUN_ERR_HELD, "issued right after rst_n");
+      // Start at once, in Full during the power-on load
+      if (LEAN) hold_start(held, 1'b1, RUN_ERR_HELD, "issued right after rst_n");
       else begin
-        hold_start(held_srams, 1'b1, RUN_ERR_NOT_READY, "during the power-on load");
+        hold_start(held, 1'b1, RUN_ERR_NOT_READY, "during the power-on load");
         bist_read(REG_STATUS, data);
         if (data[STATUS_REPAIR_READY_BIT]) fail("power-on load over before the start during it was checked");
       end
@@ -885,7 +881,7 @@ task automatic test_hold_reset(input [WIR_W-1:0] instruction, input integer free
   // Start after REPAIR_READY
   bist_read(REG_STATUS, data);
   check_eq("STATUS.REPAIR_READY after func_rst_n", data[STATUS_REPAIR_READY_BIT], 1'b1);
-  hold_start(held_srams, 1'b1, RUN_ERR_HELD, "of held memories after REPAIR_READY");
+  hold_start(held, 1'b1, RUN_ERR_HELD, "of held memories after REPAIR_READY");
   hold_start(free_mask, 1'b0, RUN_ERR_NONE, "of the free memory after REPAIR_READY");
   bist_write(REG_RUN_CTRL, 32'd1 << RUN_CTRL_ABORT_ALL_BIT);
   bist_wait_idle(40000);

@@ -72,7 +72,7 @@ task automatic test_lean_regs();
     bist_read(controller_register(c, CREG_CFG), data);
     word[CFG_REPAIR_BIT] = 1'b0;
     check_eq($sformatf("CFG of controller %0d written with REPAIR", c), data, word);
-    bist_write(controller_register(c, CREG_CFG), 32'd0);
+    bist_write(controller_register(c, CREG_CFG), cfg_reset(c));
   end
 
   // func_rst_n rises three cycles after the synchronized rst_n, with no repair phase

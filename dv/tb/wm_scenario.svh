@@ -135,7 +135,7 @@ task automatic scenario_clear_run();
   end
   for (c = 0; c < MAX_CLUSTERS; c = c + 1) begin
     scenario_has_controller[c] = 1'b0;
-    scenario_algorithm[c] = 0;
+    scenario_algorithm[c] = c < NC && rom_cluster(c) ? ALGO_ROM_READ : ALGO_MATS_PLUS;
     scenario_order[c] = 0;
     scenario_background[c] = 0;
     scenario_stop_on_fail[c] = 0;
