@@ -69,8 +69,9 @@ endtask
 // Normal elements of a built-in algorithm
 function automatic integer algorithm_elements(input integer algorithm);
   case (algorithm)
-    0: algorithm_elements = 3;
-    3: algorithm_elements = 7;
+    ALGO_MATS_PLUS: algorithm_elements = 3;
+    ALGO_MARCH_SSR: algorithm_elements = 7;
+    ALGO_ROM_READ: algorithm_elements = 2;
     default: algorithm_elements = 6;
   endcase
 endfunction
@@ -136,7 +137,7 @@ task automatic scenario_clear_run();
   end
   for (c = 0; c < MAX_CLUSTERS; c = c + 1) begin
     scenario_has_controller[c] = 1'b0;
-    scenario_algorithm[c] = 0;
+    scenario_algorithm[c] = c < NC && rom_cluster(c) ? ALGO_ROM_READ : ALGO_MATS_PLUS;
     scenario_order[c] = 0;
     scenario_background[c] = 0;
     scenario_stop_on_fail[c] = 0;
