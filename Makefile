@@ -102,7 +102,8 @@ COV_OPTIONS := --binary --timing --assert --x-initial unique --x-assign unique \
 COV_BINARIES := $(COV_DIR)/sim_default/Vtb $(COV_DIR)/sim_reduced/Vtb \
 	$(COV_DIR)/simlean_default/Vtb $(COV_DIR)/simlean_reduced/Vtb \
 	$(COV_DIR)/sim_norom/Vtb $(COV_DIR)/simlean_norom/Vtb \
-	$(COV_DIR)/unit_march/Vtb $(COV_DIR)/unit_bira/Vtb $(COV_DIR)/unit_chain/Vtb
+	$(COV_DIR)/unit_march/Vtb $(COV_DIR)/unit_bira/Vtb $(COV_DIR)/unit_chain/Vtb \
+	$(COV_DIR)/unit_collar_r32/Vtb $(COV_DIR)/unit_rom_model/Vtb
 COV_JOBS ?= 3
 COV_SIM_JOBS ?= 1
 
