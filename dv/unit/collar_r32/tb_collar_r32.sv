@@ -246,6 +246,19 @@ module tb_collar_r32;
     f_me = 1'b0;
     check("functional read after the exit", f_rdata, rom[11'h7FF]);
 
+    // Reset leaves the MISR alone, and no read or check slot survives it
+    $display("collar_r32 unit: rst_n after a matching batch");
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    #0;
+    check("test_active after rst_n", 32'(test_active), 0);
+    check("fail bit in the first cycle after rst_n", 32'(col_fail), 32'(|(misr_model & iosel)));
+    idle(3);
+    readout(seen);
+    check("MISR read out after rst_n", seen, misr_model);
+
     // ENABLE clears the MISR, and a batch off the signature fails the check
     $display("collar_r32 unit: cleared MISR and a failing signature check");
     tap(command(CMD_ENABLE, INDEX));
