@@ -445,8 +445,8 @@ Scenario and script files are in ``dv/tests/cases``.
        at the isolating edge, 0 from the second isolated cycle, the MISR of a
        batch against the bench's own MISR, a matching and a mismatching
        signature check, the MISR cleared by its ENABLE and kept through idle
-       ops, the readout of the MISR bits, and the macro port under WS_SAFE,
-       WS_CLAMP and WS_INTEST
+       ops, the readout of the MISR bits, the MISR and the fail line across
+       ``rst_n``, and the macro port under WS_SAFE, WS_CLAMP and WS_INTEST
 
 .. list-table:: Test access
    :header-rows: 1
