@@ -235,9 +235,10 @@ def save_results(log_dir, results):
 class Runner:
     """Builds the Verilator binaries a test names once, then runs the test."""
 
-    def __init__(self, root, log_dir, label="", make_args=()):
+    def __init__(self, root, log_dir, label="", make_args=(), jobs_of=None):
         self.root = root
         self.make_args = list(make_args)
+        self.jobs_of = jobs_of or {}
         self.label = label
         self.log_dir = log_dir
         self.build_lock = threading.Lock()
@@ -254,7 +255,8 @@ class Runner:
                 log_path = os.path.join(self.log_dir, log_name)
                 start = time.monotonic()
                 report(f"{self.label}build {binary} ...")
-                command = ["make", "--no-print-directory", *self.make_args, binary]
+                jobs = [f"SIM_JOBS={self.jobs_of[binary]}"] if binary in self.jobs_of else []
+                command = ["make", "--no-print-directory", *self.make_args, *jobs, binary]
                 code, _, cpu = run_logged(command, log_path, BUILD_TIMEOUT, self.root, shell=False)
                 seconds = time.monotonic() - start
                 passed = code == 0
@@ -300,6 +302,10 @@ def default_jobs():
 def build_jobs(jobs, builds):
     """Compile jobs of each of several builds that run at once."""
     return max(1, -(-jobs // max(1, builds)))
+
+
+def is_unit_binary(binary):
+    return os.path.basename(os.path.dirname(binary)).startswith("unit_")
 
 
 class Slots:
@@ -418,13 +424,21 @@ def main():
         return -max(test.timeout for test in users), -len(users), binary
 
     binaries = sorted({binary for test in tests for binary in test.binaries}, key=build_order)
-    compile_jobs = min(args.jobs, build_jobs(args.jobs, len(binaries)))
+
+    # Share half again as many compile processes as jobs between the simulation models, as
+    # Verilator's own steps and the links leave cores idle. Each build holds one job slot,
+    # because a build that held all of its processes' slots would wait for the others, and
+    # the largest model then compiled alone on one process for over 20 minutes.
+    sim_binaries = [binary for binary in binaries if not is_unit_binary(binary)]
+    compile_jobs = min(args.jobs, build_jobs(args.jobs * 3 // 2, len(sim_binaries)))
+    jobs_of = {binary: 1 if is_unit_binary(binary) else compile_jobs for binary in binaries}
     slots = Slots(max(1, args.jobs), len(binaries))
     print(f"running {total} tests, {args.jobs} at a time, logs in {args.logs}", flush=True)
     if binaries:
-        print(f"building {len(binaries)} binaries with {compile_jobs} compile jobs each, "
-              f"as many at once as {args.jobs} jobs allow, first {binaries[0]}", flush=True)
-    runner = Runner(root, args.logs, make_args=[f"SIM_JOBS={compile_jobs}"])
+        print(f"building {len(binaries)} binaries, the simulation models with {compile_jobs} "
+              f"compile jobs each and the unit benches with one, as many at once as "
+              f"{args.jobs} jobs allow, first {binaries[0]}", flush=True)
+    runner = Runner(root, args.logs, jobs_of=jobs_of)
     sources = source_digest(root)
     recorded = load_results(args.logs)
     binary_digests = {}
@@ -495,7 +509,7 @@ def main():
                 slots.give(taken)
 
     def build(turn, binary):
-        taken = slots.take_build(turn, compile_jobs)
+        taken = slots.take_build(turn, 1)
         try:
             runner.build(binary)
         finally:
