@@ -181,18 +181,18 @@ holds one of the runner's job slots for each (`jobs=` in `dv/tests/list.txt`).
 | `make pnr` | the OpenROAD flow on the Full and then the Lean reduced build (one memory per shape, the ROM cluster included) through detailed route, and a report per layout of cells, area, utilization, setup and hold slack per clock at both corners on the extracted layout, router DRC violations, unrouted nets, antenna violations by net, and the minimum and maximum delay of every port; `make pnr-full_reduced` and `make pnr-lean_reduced` lay out one build, and `make pnr-report-full_reduced` and `make pnr-report-lean_reduced` report an existing layout again |
 | `make gls` | the layout flow's netlist of each default build simulated in Icarus from X: reset, control outputs known, TAP, registers, a MATS+ run with and without a fault, and the unused R32 port group at 0 with its inputs driven to ones; it shares the flow synthesis in `build/flow_synth_full` and `build/flow_synth_lean` with `make synth` |
 
-`PNR_XP_CELLS=1` on the command line of `make synth`, `make pnr` or `make gls`
-allows the platform's xp drive strengths, which are otherwise excluded (see the
-known issues). `NUM_CORES` sets the number of OpenROAD threads, by default the
+The three flows use the platform's xp drive strengths, because both reduced
+layouts with them are routed without DRC violations and meet timing at both
+corners. `PNR_XP_CELLS=0` on the command line of `make synth`, `make pnr` or
+`make gls` leaves them out, as the platform's list of cells not to use does. `NUM_CORES` sets the number of OpenROAD threads, by default the
 number of cores up to four.
 
 ## Measured results
 
-The figures were measured on the RTL before the ROM cluster was connected,
-except the ROM detection row. The layout rows therefore describe the reduced
-builds of three clusters, and the test, coverage, CI and mutant rows the test
-list before the top-level ROM tests. A row whose result reads "not yet
-measured" is open.
+The synthesis, gate-level, test, mutant and CI figures were measured on this
+RTL. The layout rows describe the reduced builds of three clusters, before
+the ROM cluster was added (see the known issues for the RTL of each), and the
+coverage row the test list before the top-level ROM tests.
 
 | figure | result | target | measured by |
 |---|---|---|---|
@@ -202,9 +202,9 @@ measured" is open.
 | test time, March SS-R, pauses included in both columns | 180,234 / 45,067 / 22,537 cycles | 180,288 / 45,120 / 22,592 | `make test` (`bist_test_time_a3`) |
 | detection of March SS-R over the covered fault classes, S72 / T128 / S32 | 100% / 100% / 100% | 99% | `make detect` |
 | detection counting intra-word coupling between cells of one class | 96.2% / 96.9% / 94.9% | none | `make detect` |
-| test time, ROM read on R32 | not yet measured | 4,120 cycles | `make test` (`rom_pass`) |
+| test time, ROM read on R32 | 4,109 cycles | 4,120 cycles | `make test` (`rom_pass`) |
 | detection of the ROM fault models by the signature (I/O stuck-at, word lines, 512 sampled cells and addresses per decoder fault, every cell by linearity) | 68,355 of the 68,355 faults that change a read value (68,416 injected), 0 aliasing | every one | `make detect` |
-| standard-cell area of one ROM collar, reduced build | not yet measured | none | `make synth` |
+| standard-cell area of one ROM collar, reduced build (of which the MISR register 11.04 um2) | 29.70 um2 | none | `make synth` |
 | memories under test at once, default build, budget admitting all | 48 | 48 | `make test` (`bist_default_all`) |
 | BIRA, random repairable maps repaired, S72 / T128 | 2,000 / 2,000 of 2,000 (100% / 100%) | 99.5% | `make bira` (`bira_unit`) |
 | BIRA, repairable maps with at least one spare defect, S72 / T128 | 1,993 / 1,991 of 2,000 (99.65% / 99.55%) | 99.5% | `make bira` (`bira_unit`) |
@@ -214,30 +214,30 @@ measured" is open.
 | repair phase, dead word line on T128 (298 runs) | 768,740 cycles | 773,092 | `make test` (`repair_sa_wl`) |
 | power-on load, blank array / two records | 451 / 708 cycles | 576 / 849 | `make test` (`fuse_load_time`) |
 | fuse bits after two insertions and a supersede | 88 bits used, 30 blown | 2,048 | `make test` (`fuse_two_insertions_reboot`) |
-| standard-cell area, flattened Full default netlist of the layout flow after `repair_design` (77,295 cells) | 9,509 um2 | 7,081 um2 | `make synth` |
-| the same netlist as synthesized, before buffering (70,103 cells) | 8,297 um2 | none | `make synth` |
-| standard-cell area with the xp drive strengths allowed, Full default: flattened netlist (71,872 cells), after `repair_design` (76,985 cells), run that keeps the hierarchy | 7,044 / 8,175 / 6,998 um2 | 7,081 um2 on the buffered netlist | `make synth PNR_XP_CELLS=1` |
-| the same for the Lean default: flattened (53,918 cells), after `repair_design` (58,035 cells), run that keeps the hierarchy | 5,061 / 6,056 / 5,367 um2 | none | `make synth PNR_XP_CELLS=1` |
-| worst slack after `repair_design` with the xp drive strengths, Full default, slow corner, ideal clocks: setup clk, tck, maximum-delay paths; hold clk, tck; recovery / removal | 0 ps (the program-store latch), +5,650 ps, +269 ps; +49.9 ps, +66.6 ps; +1,912 / +227 ps | 0 | `make synth PNR_XP_CELLS=1` |
-| standard-cell area, Lean default: run that keeps the hierarchy, flattened netlist (51,945 cells), after `repair_design` (57,529 cells) | 5,989 / 5,979 / 6,980 um2 | none | `make synth` |
-| worst setup slack after `repair_design`, slow corner, ideal clocks, Full default: clk 2.22 ns, tck 20 ns, paths under a maximum-delay exception | 0 ps (a program-store latch borrowing), +5,620 ps, +309 ps | 0 | `make synth` |
-| worst hold slack after `repair_design`, slow corner, ideal clocks, Full default: clk, tck | +51.7 ps, +67.2 ps | 0 | `make synth` |
-| the same for the Lean default: setup clk, tck, paths under a maximum-delay exception; hold clk, tck | 0 ps, +5,548 ps, +296 ps; +50.6 ps, +67.2 ps | 0 | `make synth` |
-| recovery and removal slack after `repair_design`, Full / Lean | +1,958 / +180 ps, +1,954 / +189 ps | 0 | `make synth` |
-| ports with a minimum and a maximum delay, Full / Lean | 17,269 of 17,269, 16,152 of 16,152 | all | `make synth` |
-| Full reduced layout (one memory per shape), routed: cells, standard-cell area, utilization | 25,707 cells, 3,185 um2, 45.3% (848 hold buffers, 62 um2) | none | `make pnr-full_reduced` |
+| standard-cell area, flattened Full default netlist of the layout flow after `repair_design` (76,749 cells) | 8,179 um2 | 7,081 um2 | `make synth` |
+| the same netlist as synthesized, before buffering (71,615 cells), and the run that keeps the hierarchy | 7,041 / 7,007 um2 | none | `make synth` |
+| the same three figures with the xp drive strengths left out, on the RTL before the lag counter's op index had a reset | 9,527 / 8,304 / 7,896 um2 | 7,081 um2 on the buffered netlist | `make synth PNR_XP_CELLS=0` |
+| standard-cell area, Lean default: after `repair_design` (58,198 cells), flattened (54,090 cells), run that keeps the hierarchy | 6,063 / 5,063 / 5,357 um2 | none | `make synth` |
+| worst slack after `repair_design`, slow corner, ideal clocks, Full default: setup clk 2.22 ns, tck 20 ns, paths under a maximum-delay exception; hold clk, tck; recovery / removal | 0 ps (a program-store latch borrowing), +5,597 ps, +313 ps; +50.1 ps, +66.6 ps; +1,910 / +232 ps; total negative slack 0 | 0 | `make synth` |
+| the same for the Lean default | 0 ps, +5,644 ps, +264 ps; +54.3 ps, +66.6 ps; +1,939 / +203 ps; total negative slack 0 | 0 | `make synth` |
+| ports with a minimum and a maximum delay, Full / Lean | 17,358 of 17,358, 16,241 of 16,241 | all | `make synth` |
+| Full reduced layout (one memory per shape, three clusters), routed: cells, standard-cell area, utilization | 25,147 cells, 2,790 um2, 46.6% (258 hold buffers, 26.3 um2) | none | `make pnr-full_reduced` |
 | the same layout: router DRC violations, unrouted nets, antenna violations, data ports with a minimum and a maximum delay | 0, 0, 0, 1,241 of 1,241 | 0, 0, 0, all | `make pnr-full_reduced` |
-| the same layout on extracted parasitics with propagated clocks, worst setup / hold slack at the slow corner: clk 2.22 ns, tck 20 ns, paths under a maximum-delay exception, recovery / removal | 0 ps (a program-store latch borrowing) / +31.7 ps, +5,609 / +66.4 ps, +317 ps, +1,480 / +161 ps; total negative slack 0 in every group | 0 | `make pnr-full_reduced` |
-| the same at the fast corner | 0 ps (the same latch) / +13.9 ps, +5,810 / +29.9 ps, +849 ps, +1,806 / +88 ps; total negative slack 0 | 0 | `make pnr-full_reduced` |
-| Lean reduced layout, routed: cells, standard-cell area, utilization | 14,259 cells, 1,844 um2, 45.3% (37 hold buffers, 2.7 um2) | none | `make pnr-lean_reduced` |
+| the same layout on extracted parasitics with propagated clocks, worst setup / hold slack at the slow corner: clk 2.22 ns, tck 20 ns, paths under a maximum-delay exception, recovery / removal | 0 ps (a program-store latch borrowing) / +29.1 ps, +5,594 / +47.2 ps, +162 ps, +1,374 / +157 ps; total negative slack 0 in every group | 0 | `make pnr-full_reduced` |
+| the same at the fast corner | 0 ps (the same latch) / +11.4 ps, +5,803 / +19.3 ps, +778 ps, +1,799 / +75 ps; total negative slack 0 | 0 | `make pnr-full_reduced` |
+| Lean reduced layout, routed: cells, standard-cell area, utilization | 14,620 cells, 1,662 um2, 46.8% (18 hold buffers, 1.8 um2) | none | `make pnr-lean_reduced` |
 | the same layout: router DRC violations, unrouted nets, antenna violations, data ports with a minimum and a maximum delay | 0, 0, 0, 1,039 of 1,039 | 0, 0, 0, all | `make pnr-lean_reduced` |
-| the same layout, worst setup / hold slack at the slow corner: clk, tck, maximum-delay paths, recovery / removal | 0 ps (the same latch) / +37.4 ps, +5,616 / +64.3 ps, +362 ps, +1,520 / +167 ps; total negative slack 0 | 0 | `make pnr-lean_reduced` |
-| the same at the fast corner | 0 ps / +10.5 ps, +5,815 / +28.6 ps, +870 ps, +1,866 / +76 ps; total negative slack 0 | 0 | `make pnr-lean_reduced` |
-| Lean reduced layout with the xp drive strengths, routed: cells, standard-cell area, utilization | 14,620 cells, 1,662 um2, 46.8% (18 hold buffers, 1.8 um2) | none | `make pnr-lean_reduced PNR_XP_CELLS=1` |
-| the same layout: router DRC violations, unrouted nets, antenna violations, data ports with a minimum and a maximum delay | 0, 0, 0, 1,039 of 1,039 | 0, 0, 0, all | `make pnr-lean_reduced PNR_XP_CELLS=1` |
-| the same layout, worst setup / hold slack at the slow corner: clk, tck, maximum-delay paths, recovery / removal | 0 ps (the same latch) / +25.7 ps, +5,621 / +49.9 ps, +147 ps, +1,705 / +150 ps; total negative slack 0 | 0 | `make pnr-lean_reduced PNR_XP_CELLS=1` |
-| the same at the fast corner | 0 ps / +15.1 ps, +5,817 / +20.8 ps, +773 ps, +1,959 / +65 ps; total negative slack 0 | 0 | `make pnr-lean_reduced PNR_XP_CELLS=1` |
-| gate-level simulation of the layout flow's netlists from X in Icarus: Full (70,103 cells) and Lean (51,945 cells) | both pass, 0 errors, no unknown control output after reset | pass | `make gls` |
+| the same layout, worst setup / hold slack at the slow corner: clk, tck, maximum-delay paths, recovery / removal | 0 ps (the same latch) / +25.7 ps, +5,621 / +49.9 ps, +147 ps, +1,705 / +150 ps; total negative slack 0 | 0 | `make pnr-lean_reduced` |
+| the same at the fast corner | 0 ps / +15.1 ps, +5,817 / +20.8 ps, +773 ps, +1,959 / +65 ps; total negative slack 0 | 0 | `make pnr-lean_reduced` |
+| Full reduced layout with the xp drive strengths left out, routed: cells, standard-cell area, utilization | 25,707 cells, 3,185 um2, 45.3% (848 hold buffers, 62 um2) | none | `make pnr-full_reduced PNR_XP_CELLS=0` |
+| the same layout: router DRC violations, unrouted nets, antenna violations, data ports with a minimum and a maximum delay | 0, 0, 0, 1,241 of 1,241 | 0, 0, 0, all | `make pnr-full_reduced PNR_XP_CELLS=0` |
+| the same layout on extracted parasitics with propagated clocks, worst setup / hold slack at the slow corner: clk 2.22 ns, tck 20 ns, paths under a maximum-delay exception, recovery / removal | 0 ps (a program-store latch borrowing) / +31.7 ps, +5,609 / +66.4 ps, +317 ps, +1,480 / +161 ps; total negative slack 0 in every group | 0 | `make pnr-full_reduced PNR_XP_CELLS=0` |
+| the same at the fast corner | 0 ps (the same latch) / +13.9 ps, +5,810 / +29.9 ps, +849 ps, +1,806 / +88 ps; total negative slack 0 | 0 | `make pnr-full_reduced PNR_XP_CELLS=0` |
+| Lean reduced layout with the xp drive strengths left out, routed: cells, standard-cell area, utilization | 14,259 cells, 1,844 um2, 45.3% (37 hold buffers, 2.7 um2) | none | `make pnr-lean_reduced PNR_XP_CELLS=0` |
+| the same layout: router DRC violations, unrouted nets, antenna violations, data ports with a minimum and a maximum delay | 0, 0, 0, 1,039 of 1,039 | 0, 0, 0, all | `make pnr-lean_reduced PNR_XP_CELLS=0` |
+| the same layout, worst setup / hold slack at the slow corner: clk, tck, maximum-delay paths, recovery / removal | 0 ps (the same latch) / +37.4 ps, +5,616 / +64.3 ps, +362 ps, +1,520 / +167 ps; total negative slack 0 | 0 | `make pnr-lean_reduced PNR_XP_CELLS=0` |
+| the same at the fast corner | 0 ps / +10.5 ps, +5,815 / +28.6 ps, +870 ps, +1,866 / +76 ps; total negative slack 0 | 0 | `make pnr-lean_reduced PNR_XP_CELLS=0` |
+| gate-level simulation of the layout flow's netlists from X in Icarus: Full (71,615 cells) and Lean (54,090 cells) | both pass, 0 errors, no unknown control output after reset | pass | `make gls` |
 | line and branch coverage per unit over the whole list, Full and Lean builds merged | every unit at 90% or with each miss waived, lowest `wm_repair_seq` 93.1% / 93.7%; every covergroup bin hit (run x shape x order x background 180/180, repair outcome x shape 12/12, CAM overflow by op 6/6, fuse errors 4/4, reset x programming phase 18/18, reset x load phase 15/15) | 90% | `make coverage` |
 | unit proofs: diagnosis FIFO, register crossing, fail CAM, repair chain, fuse controller (blown, commit) | 12 tasks proved, 24 s beside the mutants in `.ci/run` | all proved within 5 min | `make formal` |
 | tests | 188 of 195 passed, the 7 others listed known failing (the Lean hold sweeps, see the known issues), 1,266 s and 9,462 s of CPU | all pass | `make test` in `.ci/run` |
@@ -321,28 +321,24 @@ chain not with more than three memories (each `.sby` gives its reason).
 Each line gives an open point and its reason.
 
 - The area target is missed. The buffered, flattened Full default measures
-  9,509 um2 against 7,081 um2 with the xp drive strengths excluded (`make
-  synth`). As synthesized it measures 8,297 um2, and the pre-placement round
-  of `repair_design` adds 1,211 um2 on 18,378 nets. A trace of that round's
-  changes found 7,192 inserted buffers, all from its gain buffering and none
-  for a slew, capacitance or fanout violation (827 um2, of which 515 um2 on
-  nets of more than ten loads), and 11,315 upsized cells, nearly all driving
-  output ports against the SDC's port load (385 um2). The largest sources are
-  per-bit selects that the specification requires (the S72 INTEST enable, the
-  T128 output hold, `test_active` into the macro multiplexers, the class
-  values into the write data). Nine of the ten rows of the run that keeps the
-  hierarchy are over their allowances, and that run sums to 7,892 um2 against
-  6,700 um2. With the xp cells allowed, the buffered Full default measures
-  8,175 um2 (7,044 um2 as synthesized, 6,998 um2 in the run that keeps the
-  hierarchy, `make synth PNR_XP_CELLS=1`), still over the target, and they stay
-  excluded for the reasons of the next points. The three
-  largest overruns of the run that keeps the hierarchy are the fail CAMs and
-  BIRA engines (1,088 against 700 um2), the controllers (1,418 against
-  1,170 um2) and the SECDED pairs (1,147 against 1,000 um2). The rest of the
-  CAM row is the BIRA feed multiplexer and the per-order marks, the controller
+  8,179 um2 against 7,081 um2 (`make synth`, xp drive strengths used). As
+  synthesized it measures 7,041 um2, and the pre-placement round of
+  `repair_design` adds 1,138 um2. On an earlier netlist without the xp cells, a
+  trace of that round's changes found 7,192 inserted buffers, all from its gain
+  buffering and none for a slew, capacitance or fanout violation (827 um2, of
+  which 515 um2 on nets of more than ten loads), and 11,315 upsized cells,
+  nearly all driving output ports against the SDC's port load (385 um2). The
+  largest sources are per-bit selects that the specification requires (the S72
+  INTEST enable, the T128 output hold, `test_active` into the macro
+  multiplexers, the class values into the write data). Eight of the ten rows of
+  the run that keeps the hierarchy are over their allowances, and that run
+  sums to 7,007 um2 against 6,700 um2. The three largest overruns are the fail
+  CAMs and BIRA engines (943 against 700 um2), the repair chains (538 against
+  430 um2) and the controllers (1,244 against 1,170 um2). The rest of the CAM
+  row is the BIRA feed multiplexer and the per-order marks, and the controller
   row is the program-store read multiplexer, the readout window and the
-  engine's element register, and the SECDED row reaches its allowance only
-  with the xp cells.
+  engine's element register. The best figure reached is 8,170 um2, on the RTL
+  before the fetch pointer and the lag counter's op index had their resets.
 - The S72 collar's INTEST enable is one flop per collar, set only under the
   collar's output hold and cleared a cycle before the hold ends, and the SDC
   declares one false path from each such flop to its own collar's `f72_rdata`,
@@ -351,41 +347,37 @@ Each line gives an open point and its reason.
   clear the enable while the outputs are held, so it is harmless, and the
   crossing is bounded by the SDC's INTEST maximum delay.
 - `make pnr` lays out the reduced builds only, as the requirements allow for
-  blocks past 40,000 cells, because a die sized for the 17,271 pins of the
+  blocks past 40,000 cells, because a die sized for the 17,358 pins of the
   Full default places the collars far from their memories' pins. The reduced
   builds now hold the ROM cluster, and the layout figures given here were
-  measured before it was added. Both reduced layouts of that RTL are routed and
-  clean at both corners (Full 2 h 26 min with six OpenROAD threads, its
-  detailed route eight iterations from 5,938 violations to 0; Lean 28
-  iterations from 3,458 to 0). The reduced layouts with the ROM cluster have
-  not been run.
-- The xp drive strengths stay excluded. The Lean reduced layout with them is
-  routed and clean at both corners (`make pnr-lean_reduced PNR_XP_CELLS=1`,
-  detailed route 19 iterations from 3,861 violations to 0), but the Full
-  reduced layout with them has no result: the machine's out-of-memory killer
-  stopped its detailed route in the third iteration, at 913 violations, while
-  simulation builds ran beside it, and it was not run again. `make gls
-  PNR_XP_CELLS=1` passes on the Lean default netlist but fails on the Full
-  default netlist with 340,269 errors: from the first MATS+ run
-  on memory 32, `test_active`, `m32_me`, `m32_cken` and `m32_we` show unknown
-  bits, then `IRQ_STATUS` and `pslverr`. The Icarus models of all 42 xp cell
-  types in both netlists match their Liberty functions, with X inputs too. The
-  cause is one reset-free flop, bit 0 of controller 3's fetch pointer
-  (`eng_fetch_ptr_q` in `wm_march_engine`): the xp mapping builds its load at
-  a run start as `(q | a) & !(q & b)`, which is 0 in silicon but stays X in a
-  four-valued simulation that starts from X, and every later error follows
-  from it. Either power-up value of that flop alone makes the Full run pass.
-  The fetch pointer now has a reset, and so has the op index of the lag
-  counter (`wm_lag`), which a gate-level run from X could not clear either.
-  `make gls PNR_XP_CELLS=1` has not been run again on this RTL here.
-- The seven Lean forms of the end-of-run hold sweep (`lean_hold_sweep_end_*`)
-  were listed as known failing in version 1.0 with its later changes, for a
-  fault of the test: it set up and started each run with register writes over
-  APB, which the Lean build lacks. They now reach the registers over WDR_REG,
-  and their results on this RTL are not yet given here. The Full
-  forms pass, and on the RTL before the engine ended a batch early for a stop
-  that meets an op in the spine, they found a faulty T128 ending PASS for a
-  hold one cycle before to one cycle after the last read's issue.
+  measured before it was added, on reduced builds of three clusters. The Full
+  reduced layout with the xp cells ran on the RTL with the fetch pointer's reset
+  and the end-of-run hold fix (1 h 50 min with six OpenROAD threads, its
+  detailed route from 6,988 violations to 0); the Lean one and both layouts
+  without the xp cells ran on the RTL before that fix. The reduced layouts
+  with the ROM cluster have not been run.
+- The xp drive strengths are used in synthesis, layout and the gate-level
+  run, against the platform's list of cells not to use, which excludes them to
+  ease congestion and pin access. Both reduced layouts with them are routed
+  with 0 DRC and 0 antenna violations and meet setup and hold at both corners,
+  which is the condition for using them. Two reset-free flops stayed unknown
+  in a gate-level run from X with these cells (bit 0 of a controller's fetch
+  pointer and of its lag counter's op index), because the mapping built their
+  loads with the flop's own output on two paths, 0 in silicon but X in a
+  four-valued simulation. Both now have a reset, whose area was not measured
+  apart. Other reset-free flops with a
+  synchronous clear (`eng_op_idx_q`, the readout bit and hold flags, BIRA
+  counters and marks) have the same shape and pass `make gls` today only
+  because of how they happen to be mapped.
+- At the end of a run the SRAM controllers decide one cycle later than the
+  specification says. A stop that the controller sees in cycle `t + L` after
+  the last op's issue must let the batch end PASS or FAIL with every read
+  compared; on the T128 memory (L = 4) the sweeps `hold_sweep_end_*` see a good
+  memory end ABORTED there and PASS only from one cycle later, for the holds
+  and the abort alike. The ROM (L = 3) switches where the specification puts
+  it. The outcome errs only towards ABORTED, never PASS for a read that was
+  not compared, and the SRAM sweeps leave that cycle open, so no test fails on
+  it.
 - The timing of the default builds in `make synth` is read with ideal clocks
   and wires that add no load, so hold is checked before clock tree synthesis
   and the clock tree's insertion delay is not in the setup figures. Before
@@ -430,14 +422,20 @@ Each line gives an open point and its reason.
   after a reset in the cycle after a pulse, is proved on the fuse controller
   with one T128 memory (`make formal`); `fuse_cut_pulse` simulates cuts in the
   first and last cycle of START and COMMIT pulses.
-- ROM BIST has no top-level figures yet. The reduced builds of both variants
-  hold an R32 cluster (cluster 3, global memory 3, three spine stages), and
-  every file list holds the ROM collar. The ROM's units are tested on their own
-  (`march_unit`, `collar_r32_unit`, `rom_model_unit`, `rom_model_selftest`,
-  `rom_cases_fresh`, `model_detect`), but the results of the top-level ROM
-  tests planned in `doc/verification.rst`, the ROM read test time, the ROM
-  collar's area, the ROM units' mutant rows and coverage, and the reduced
-  layouts with the ROM cluster are not yet given here.
+- The reduced layouts with the ROM cluster have not been run, so the ROM
+  collar has no layout figures, and `make coverage` has not been run over the
+  whole list with the ROM tests. The ROM work's coverage was measured on
+  instrumented builds over the top-level ROM tests and the two ROM unit benches only:
+  `wm_collar_r32.v` 25 of 25 lines and 14 of 14 branches, the ROM lines of
+  the engine and the lag counter every line and branch, every toggle of the
+  ROM wiring that can toggle, and all 21 ROM cover bins hit.
+- The ROM work was drawn ten mutant rows (m037 to m046, five control and five
+  datapath, from the lines that `git blame` gives to its commits), against
+  about one that the table's density would give; the table's header says how.
+- A ROM batch that a stop ends early drops every fail it returns, the
+  signature check included, so a faulty ROM held in the last cycles of its
+  run ends ABORTED rather than FAIL. Reads dropped at the collar would
+  otherwise return MISR bits as fails and fail a good ROM.
 - The BIRA misses a map in which a new spare forms a forbidden pair with a used
   spare that could move to another physical spare. It repairs 99.65% of the S72
   and 99.55% of the T128 maps with spare defects, the second one miss above the
@@ -488,19 +486,19 @@ Each line gives an open point and its reason.
 
 This is version 1.1. Every feature of the requirements is built, and the
 specification and the test plan describe this RTL. Every feature of version 1.0
-is tested at the top level. ROM BIST is connected in the reduced builds and
-tested on its units, and its top-level results are not yet given (see the
+is tested at the top level, and so is ROM BIST in the reduced builds of both
+variants, whose layouts with the ROM cluster have not been run (see the
 known issues). Two targets are missed and listed with their causes under the
 known issues: the area of the Full default, and the half-hour CI run.
 
 | requirement target | status | measured by |
 |---|---|---|
-| test time `k*W` plus at most 8 cycles per element transition, every shape, under the budget | met on the SRAM shapes, not yet measured on R32 | `make test` |
+| test time `k*W` plus at most 8 cycles per element transition, every shape, under the budget | met on every shape, 4,109 cycles against 4,120 for ROM read | `make test` |
 | detection of at least 99% by the strongest algorithm | met | `make detect` |
 | every single ROM fault that changes a read value fails the signature check, aliasing printed | met in the model, 0 aliasing | `make detect` |
-| ROM BIST at the top level: signature check, diagnosis by STOP_AT and readout, refusals, isolation, holds and resets on the ROM cluster, Full and Lean | not yet measured | `make test` (`rom_*`, `lean_rom_*`) |
+| ROM BIST at the top level: signature check, diagnosis by STOP_AT and readout, refusals, isolation, holds and resets on the ROM cluster, Full and Lean | passes, 50 top-level tests | `make test` (`rom_*`, `lean_rom_*`) |
 | BIRA at least 99.5% of 2,000 random repairable maps per shape against exhaustive search | met on both sets | `make bira` |
-| area of the Full default at most 7,081 um2, per collar reported | missed, 9,509 um2 after `repair_design` | `make synth` |
+| area of the Full default at most 7,081 um2, per collar reported | missed, 8,179 um2 after `repair_design`; ROM collar 29.70 um2 | `make synth` |
 | OpenOCD access over remote_bitbang | passes | `make test` (`openocd`) |
 | ECC logic against the model's vectors, SECDED INTEST | passes | `make test` (`func_secded`, `secded_intest`) |
 | repaired memories pass a rerun | passes | `make test` (`repair_*`) |
@@ -508,9 +506,9 @@ known issues: the area of the Full default, and the half-hour CI run.
 | synthesized netlist passes a top-level test and leaves reset from X with every control output known | passes, Full and Lean | `make gls` |
 | unit proofs of the CAM, chain, fuse controller, crossing and FIFO | proved | `make formal` |
 | 30 mutants, half in control logic, each killed or proved equivalent | 27 killed, 3 proved equivalent. The ROM units' rows are not yet drawn | `make mutants` |
-| 90% of lines and branches per unit, every exclusion with a reason, the test plan's cover points | met before the ROM units: every unit at 90% or each miss waived, every bin hit; the lines neither hit nor waived are listed under the known issues. The ROM units and cover points are not yet measured | `make coverage` |
+| 90% of lines and branches per unit, every exclusion with a reason, the test plan's cover points | met before the ROM units: every unit at 90% or each miss waived, every bin hit; the lines neither hit nor waived are listed under the known issues. The ROM units were measured over the ROM tests only (see the known issues), not by `make coverage` | `make coverage` |
 | CI within half an hour | missed, 32 min 45 s on eight cores (195 tests against 158 in version 1.0) | `.ci/run` |
-| `make pnr` on both variants, routed, clean, timing met at both corners | met on both reduced builds before the ROM cluster was added (routed, 0 DRC, 0 antenna, setup and hold met at both corners), not yet run with it | `make pnr-full_reduced`, `make pnr-lean_reduced` |
+| `make pnr` on both variants, routed, clean, timing met at both corners | met on both reduced builds of three clusters, with and without the xp cells (routed, 0 DRC, 0 antenna, setup and hold met at both corners); not yet run with the ROM cluster | `make pnr-full_reduced`, `make pnr-lean_reduced` |
 
 ## Layout
 
