@@ -239,10 +239,10 @@ coverage row the test list before the top-level ROM tests.
 | the same at the fast corner | 0 ps / +10.5 ps, +5,815 / +28.6 ps, +870 ps, +1,866 / +76 ps; total negative slack 0 | 0 | `make pnr-lean_reduced PNR_XP_CELLS=0` |
 | gate-level simulation of the layout flow's netlists from X in Icarus: Full (71,615 cells) and Lean (54,090 cells) | both pass, 0 errors, no unknown control output after reset | pass | `make gls` |
 | line and branch coverage per unit over the whole list, Full and Lean builds merged | every unit at 90% or with each miss waived, lowest `wm_repair_seq` 93.1% / 93.7%; every covergroup bin hit (run x shape x order x background 180/180, repair outcome x shape 12/12, CAM overflow by op 6/6, fuse errors 4/4, reset x programming phase 18/18, reset x load phase 15/15) | 90% | `make coverage` |
-| unit proofs: diagnosis FIFO, register crossing, fail CAM, repair chain, fuse controller (blown, commit) | 12 tasks proved, 24 s beside the mutants in `.ci/run` | all proved within 5 min | `make formal` |
-| tests | 188 of 195 passed, the 7 others listed known failing (the Lean hold sweeps, see the known issues), 1,266 s and 9,462 s of CPU | all pass | `make test` in `.ci/run` |
-| CI from a clean clone with an empty HOME, eight cores | 32 min 45 s (test, lint and elab 1,266 s, then mutants and formal 699 s), about 14,150 s of CPU | under 30 min | `.ci/run` |
-| mutants, deliberate one-line test bugs applied to copies | 27 killed, 3 proved equivalent (m011, m023, m031), of 30 (15 control, 15 datapath) | all killed, at most two waived | `make mutants` in `.ci/run` |
+| unit proofs: diagnosis FIFO, register crossing, fail CAM, repair chain, fuse controller (blown, commit) | 12 tasks proved, 19 s beside the mutants in `.ci/run` | all proved within 5 min | `make formal` |
+| tests | 245 of 245 passed, none listed known failing, 1,089 s and 6,884 s of CPU (builds included) | all pass | `make test` in `.ci/run` |
+| CI from a clean clone with an empty HOME, eight cores | 33 min 27 s (test, lint and elab 1,089 s, then mutants and formal 918 s), about 12,320 s of CPU | under 30 min | `.ci/run` |
+| mutants, deliberate one-line test bugs applied to copies | 37 killed, 3 proved equivalent (m011, m023, m031), of 40 (20 control, 20 datapath; m037 to m046 from the ROM work) | all killed, at most two waived | `make mutants` in `.ci/run` |
 
 Test time is counted from the first cycle a macro port of the cluster carries a
 test read or write to the rise of `irq` for the controller's DONE, on the reduced
@@ -472,10 +472,16 @@ Each line gives an open point and its reason.
   model result. That the draws are the first such ones from the seed is checked
   only by `python3 dv/model/repair_cases.py --search` (about four minutes on
   four cores), which CI does not run.
-- CI needs about 14,150 s of CPU and took 32 min 45 s on eight cores, over
-  the half hour, because the test list grew to 195 tests (the isolation,
-  hold and end-of-run hold tests and the ROM unit benches) and a fresh clone compiles every
-  simulation model. On a machine with two cores it would take about two hours.
+- CI needs about 12,320 s of CPU and took 33 min 27 s on eight cores, over
+  the half hour. The test list has grown to 245 tests (the isolation, hold,
+  end-of-run and ROM tests, and two three-cluster builds for the
+  absent-controller tests), a fresh clone compiles every simulation model,
+  and the largest model still takes 845 s to build with two compile processes
+  (the test runner now shares half again as many compile processes as jobs
+  between the models, where it gave each model one when more binaries than
+  jobs were built). Each mutant rebuilds a model, and one in the fuse
+  controller recompiles most of it (760 s). On a machine with two cores CI
+  would take about two hours.
 - Mutants m011, m023 and m031 survive every test because they are equivalent.
   `make mutants` proves each with `scripts/prove_equivalent.py`, a k-induction
   over a miter of the original and the mutated module from one common state
@@ -505,9 +511,9 @@ known issues: the area of the Full default, and the half-hour CI run.
 | two test insertions and a reboot reproduce the merged repair | passes | `make test` (`fuse_two_insertions_reboot`) |
 | synthesized netlist passes a top-level test and leaves reset from X with every control output known | passes, Full and Lean | `make gls` |
 | unit proofs of the CAM, chain, fuse controller, crossing and FIFO | proved | `make formal` |
-| 30 mutants, half in control logic, each killed or proved equivalent | 27 killed, 3 proved equivalent. The ROM units' rows are not yet drawn | `make mutants` |
+| 30 mutants, half in control logic, each killed or proved equivalent | 40 rows, 37 killed, 3 proved equivalent | `make mutants` |
 | 90% of lines and branches per unit, every exclusion with a reason, the test plan's cover points | met before the ROM units: every unit at 90% or each miss waived, every bin hit; the lines neither hit nor waived are listed under the known issues. The ROM units were measured over the ROM tests only (see the known issues), not by `make coverage` | `make coverage` |
-| CI within half an hour | missed, 32 min 45 s on eight cores (195 tests against 158 in version 1.0) | `.ci/run` |
+| CI within half an hour | missed, 33 min 27 s on eight cores (245 tests against 158 in version 1.0) | `.ci/run` |
 | `make pnr` on both variants, routed, clean, timing met at both corners | met on both reduced builds of three clusters, with and without the xp cells (routed, 0 DRC, 0 antenna, setup and hold met at both corners); not yet run with the ROM cluster | `make pnr-full_reduced`, `make pnr-lean_reduced` |
 
 ## Layout
