@@ -720,9 +720,9 @@ function automatic [31:0] cfg_mask(input integer c);
   cfg_mask = wm_shape_repairable(wm_cl_shape(CL_SHAPE, c)) ? 32'h1_FFFF : 32'hFFFF;
 endfunction
 
-// CFG of an R32 controller resets to ROM read
+// CFG of an R32 controller resets to ROM read, ALGO 4 in the specification's table
 function automatic [31:0] cfg_reset(input integer c);
-  cfg_reset = rom_cluster(c) ? 32'(CFG_ROM_RESET) : 32'h0;
+  cfg_reset = rom_cluster(c) ? 32'h0000_0004 : 32'h0;
 endfunction
 
 task automatic test_reg_apb();

@@ -520,6 +520,8 @@ module wm_regmap (
         localparam integer CFG_STORED_W = (FULL != 0 && REPAIRABLE != 0) ? CFG_W : CFG_BASE_W;
 
         // Reset a ROM controller to ROM read, the one algorithm it accepts
+        localparam [CFG_W-1:0] CFG_ROM_RESET = {{(CFG_W - ALGO_W) {1'b0}}, ALGO_ROM_READ}
+            << CFG_ALGO_LSB;
         localparam [CFG_W-1:0] CFG_RESET = (SHAPE == SHAPE_R32) ? CFG_ROM_RESET : {CFG_W{1'b0}};
 
         wire acc_this_s = sel_ctrl_s & (acc_ctrl_s == c);

@@ -82,8 +82,6 @@ localparam integer CFG_PAUSE_SHIFT_LSB = 12;
 localparam integer CFG_BASE_W = 16;
 localparam integer CFG_REPAIR_BIT = 16;
 localparam integer CFG_W = 17;
-// CFG reset of an R32 controller, ALGO = ROM read
-localparam [CFG_W-1:0] CFG_ROM_RESET = 17'h00004;
 
 // BUILD fields
 localparam integer BUILD_CLUSTERS_LSB = 0;
