@@ -310,7 +310,9 @@ def is_unit_binary(binary):
 
 class Slots:
     """Job slots shared by builds and tests, so that the runner keeps no more processes
-    busy than it has jobs. A wall-clock time-out would otherwise measure the load."""
+    busy than it has jobs, apart from the extra compile processes of the simulation
+    models, each of which holds one slot. A wall-clock time-out would otherwise measure
+    the load."""
 
     def __init__(self, count, builds):
         self.count = count
