@@ -94,10 +94,17 @@ module wm_lag #(
   end
 
   // Load the element at its first returning op
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_last_q <= {OP_IDX_W{1'b0}};
+    end else if (lag_first && !batch_start) begin
+      lag_last_q <= eng_last_op;
+    end
+  end
+
   always @(posedge clk) begin
     if (lag_first && !batch_start) begin
       lag_elem_q <= eng_elem;
-      lag_last_q <= eng_last_op;
       lag_down_q <= eng_down;
     end
   end
