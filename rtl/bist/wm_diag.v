@@ -59,7 +59,7 @@ module wm_diag #(
 
   wm_gated_reg #(
       .WIDTH    (DIAG_N_W),
-      .HAS_RESET(0)
+      .HAS_RESET(1)
   ) u_skip (
       .clk  (clk),
       .rst_n(rst_n),
@@ -197,8 +197,11 @@ module wm_diag #(
     end
   end
 
-  always @(posedge clk) begin
-    if (ro_start) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ro_bit_q  <= {BIT_W{1'b0}};
+      ro_hold_q <= {HOLD_W{1'b0}};
+    end else if (ro_start) begin
       ro_bit_q  <= {BIT_W{1'b0}};
       ro_hold_q <= {HOLD_W{1'b0}};
     end else if (ro_sample) begin
