@@ -278,6 +278,7 @@ module wm_bira (
           .SEQ  (wm_order_seq(go))
       ) u_ord (
           .clk          (clk),
+          .rst_n        (rst_n),
           .ord_init     (bira_go),
           .ord_step     (bira_step_valid),
           .ord_ent_hot  (bira_ent_hot),
@@ -493,8 +494,12 @@ module wm_bira (
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (bira_in_accept) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_phase_q     <= 1'b0;
+      wr_rows_done_q <= {CNT_W{1'b0}};
+      wr_cols_done_q <= {CNT_W{1'b0}};
+    end else if (bira_in_accept) begin
       wr_phase_q     <= 1'b0;
       wr_rows_done_q <= {CNT_W{1'b0}};
       wr_cols_done_q <= {CNT_W{1'b0}};
@@ -586,23 +591,33 @@ module wm_bira (
       (bira_in_write & wr_phase_q & (bira_cnt_q == WRITE_LAST));
   wire bira_cnt_step = bira_in_scan | bira_in_probe | bira_in_serve | (bira_in_write & wr_phase_q);
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bira_cnt_q  <= {POS_W{1'b0}};
+      bira_ord_q  <= {ORD_W{1'b0}};
+      bira_step_q <= {POS_W{1'b0}};
+      acc_step_q  <= 2'd0;
+    end else begin
+      if (bira_go) begin
+        bira_cnt_q <= {POS_W{1'b0}};
+        bira_ord_q <= {ORD_W{1'b0}};
+      end else begin
+        if (bira_cnt_wrap) bira_cnt_q <= {POS_W{1'b0}};
+        else if (bira_cnt_step) bira_cnt_q <= bira_cnt_q + 1'b1;
+        if (bira_in_accept & ~acc_found & bira_acc_last) bira_ord_q <= bira_ord_q + 1'b1;
+      end
+      if (bira_in_scan | bira_in_probe) bira_step_q <= bira_cnt_q;
+      if (bira_in_accept) acc_step_q <= acc_step_q + 1'b1;
+      else acc_step_q <= 2'd0;
+    end
+  end
+
+  // Take the spares left after the must-repair lines
   always @(posedge clk) begin
     if (bira_go) begin
       bira_rows_left_q <= bira_avail_rows - bira_must_rows;
       bira_cols_left_q <= bira_avail_cols - bira_must_cols;
-      bira_cnt_q       <= {POS_W{1'b0}};
-      bira_ord_q       <= {ORD_W{1'b0}};
-    end else begin
-      if (bira_cnt_wrap) bira_cnt_q <= {POS_W{1'b0}};
-      else if (bira_cnt_step) bira_cnt_q <= bira_cnt_q + 1'b1;
-      if (bira_in_accept & ~acc_found & bira_acc_last) bira_ord_q <= bira_ord_q + 1'b1;
     end
-    if (bira_in_accept) acc_step_q <= acc_step_q + 1'b1;
-    else acc_step_q <= 2'd0;
-  end
-
-  always @(posedge clk) begin
-    if (bira_in_scan | bira_in_probe) bira_step_q <= bira_cnt_q;
   end
 
   assign bira_hold  = ~bira_in_idle;

@@ -2,6 +2,7 @@
 
 module wm_bira_order (
     clk,
+    rst_n,
     ord_init,
     ord_step,
     ord_ent_hot,
@@ -39,6 +40,7 @@ module wm_bira_order (
   // verilator lint_on UNUSEDSIGNAL
 
   input clk;
+  input rst_n;
   input ord_init;
   input ord_step;
   input [NRE-1:0] ord_ent_hot;
@@ -83,8 +85,14 @@ module wm_bira_order (
   wire ord_take_col = ord_take & ~ord_cols_out & (ord_rows_out | ord_next_col);
 
   // Mark the lines taken
-  always @(posedge clk) begin
-    if (ord_init) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ord_fail_q      <= 1'b0;
+      ord_row_mark_q  <= {NRE{1'b0}};
+      ord_col_mark_q  <= {NPOS{1'b0}};
+      ord_rows_used_q <= {CNT_W{1'b0}};
+      ord_cols_used_q <= {CNT_W{1'b0}};
+    end else if (ord_init) begin
       ord_fail_q      <= 1'b0;
       ord_row_mark_q  <= {NRE{1'b0}};
       ord_col_mark_q  <= {NPOS{1'b0}};
