@@ -225,8 +225,10 @@ module wm_sched (
         end
 
         // Clear the batch weight while idle and at each release
-        always @(posedge clk) begin
-          if (release_s || !busy_s) begin
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            batch_weight_q <= {BATCH_W{1'b0}};
+          end else if (release_s || !busy_s) begin
             batch_weight_q <= {BATCH_W{1'b0}};
           end else if (admit_s) begin
             batch_weight_q <= batch_weight_q + {{(BATCH_W - WEIGHT_W) {1'b0}}, cand_weight_q};
