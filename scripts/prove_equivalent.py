@@ -17,6 +17,11 @@ RESET = "rst_n"
 TIMEOUT = 3600
 DEPTH = 40
 
+# Modules proved inside the module around them although they have a clock and a reset,
+# because only that module bounds their inputs. An analysis order is given at most the spares
+# of its shape by wm_bira.
+PROVE_INSIDE = {"wm_bira_order": "wm_bira"}
+
 
 def rtl_sources(root):
     """Include folders and Verilog files of the Full file list."""
@@ -113,10 +118,14 @@ def main():
     gate_includes, gate_files = rtl_sources(work)
 
     # Prove a module without a clock inside the nearest module around it that has one
-    while not has_clock_and_reset(top, files):
+    while top in PROVE_INSIDE or not has_clock_and_reset(top, files):
         inner = top
-        top = parent_of(top, files)
-        print(f"{args.id}: {inner} has no {CLOCK} and {RESET}, proving inside {top}", flush=True)
+        if top in PROVE_INSIDE:
+            top = PROVE_INSIDE[top]
+            print(f"{args.id}: {inner} takes its bounds from {top}, proving inside it", flush=True)
+        else:
+            top = parent_of(top, files)
+            print(f"{args.id}: {inner} has no {CLOCK} and {RESET}, proving inside {top}", flush=True)
 
     # Miter of the original and the mutated module, every register exposed
     print(f"{args.id}: miter of {top}", flush=True)

@@ -499,8 +499,9 @@ Each line gives an open point and its reason.
 - Mutants m011, m023 and m031 survive every test because they are equivalent.
   `make mutants` proves each with `scripts/prove_equivalent.py`, a k-induction
   over a miter of the original and the mutated module from one common state
-  under reset, with the mutated register left free, inside the nearest module
-  with a clock where the mutated one has none (m023 in `wm_bira`).
+  under reset, with the mutated register left free. A module without a clock
+  is proved inside the nearest module around it that has one, and an analysis
+  order inside `wm_bira`, which bounds its spare counts (m023).
 
 ## Release status
 
