@@ -221,12 +221,13 @@ before the ROM cluster was added (see the known issues for the RTL of each).
 | repair phase, dead word line on T128 (298 runs) | 768,740 cycles | 773,092 | `make test` (`repair_sa_wl`) |
 | power-on load, blank array / two records | 451 / 708 cycles | 576 / 849 | `make test` (`fuse_load_time`) |
 | fuse bits after two insertions and a supersede | 88 bits used, 30 blown | 2,048 | `make test` (`fuse_two_insertions_reboot`) |
-| standard-cell area, flattened Full default netlist of the layout flow after `repair_design` (76,766 cells) | 8,182 um2 | 7,081 um2 | `make synth` |
-| the same netlist as synthesized, before buffering (71,647 cells), and the run that keeps the hierarchy | 7,047 / 7,008 um2 | none | `make synth` |
+| standard-cell area, flattened Full default netlist of the layout flow after `repair_design` (76,809 cells) | 8,227 um2 | 7,081 um2 | `make synth` |
+| the same netlist as synthesized, before buffering (71,718 cells), and the run that keeps the hierarchy | 7,083 / 7,053 um2 | none | `make synth` |
 | the same three figures with the xp drive strengths left out, on the RTL before the lag counter's op index had a reset | 9,527 / 8,304 / 7,896 um2 | 7,081 um2 on the buffered netlist | `make synth PNR_XP_CELLS=0` |
-| standard-cell area, Lean default: after `repair_design` (58,105 cells), flattened (53,998 cells), run that keeps the hierarchy | 6,063 / 5,063 / 5,358 um2 | none | `make synth` |
-| worst slack after `repair_design`, slow corner, ideal clocks, Full default: setup clk 2.22 ns, tck 20 ns, paths under a maximum-delay exception; hold clk, tck; recovery / removal | 0 ps (a program-store latch borrowing), +5,611 ps, +280 ps; +60.1 ps, +66.6 ps; +1,910 / +232 ps; total negative slack 0 | 0 | `make synth` |
-| the same for the Lean default | 0 ps, +5,643 ps, +329 ps; +50.2 ps, +66.6 ps; +1,876 / +261 ps; total negative slack 0 | 0 | `make synth` |
+| standard-cell area, Lean default: after `repair_design` (58,021 cells), flattened (53,922 cells), run that keeps the hierarchy | 6,078 / 5,076 / 5,372 um2 | none | `make synth` |
+| area of the asynchronous resets on the lag, diagnosis, BIRA and scheduler counters, against the RTL without them: Full buffered / synthesized / hierarchical, Lean the same | +44.2 / +36.4 / +45.0 um2, +15.6 / +13.3 / +14.0 um2 | none | `make synth` |
+| worst slack after `repair_design`, slow corner, ideal clocks, Full default: setup clk 2.22 ns, tck 20 ns, paths under a maximum-delay exception; hold clk, tck; recovery / removal | 0 ps (a program-store latch borrowing), +5,635 ps, +303 ps; +59.9 ps, +66.6 ps; +1,849 / +287 ps; total negative slack 0 | 0 | `make synth` |
+| the same for the Lean default | 0 ps, +5,577 ps, +324 ps; +59.9 ps, +66.6 ps; +1,953 / +187 ps; total negative slack 0 | 0 | `make synth` |
 | ports with a minimum and a maximum delay, Full / Lean | 17,358 of 17,358, 16,241 of 16,241 | all | `make synth` |
 | Full reduced layout (one memory per shape, four clusters with the ROM), routed: cells, standard-cell area, utilization | 28,218 cells, 3,165 um2, 46.9% (373 hold buffers, 38.1 um2) | none | `make pnr-full_reduced` |
 | the same layout: router DRC violations, unrouted nets, antenna violations, data ports with a minimum and a maximum delay | 0, 0, 0, 1,339 of 1,339 | 0, 0, 0, all | `make pnr-full_reduced` |
@@ -244,7 +245,7 @@ before the ROM cluster was added (see the known issues for the RTL of each).
 | the same layout: router DRC violations, unrouted nets, antenna violations, data ports with a minimum and a maximum delay | 0, 0, 0, 1,039 of 1,039 | 0, 0, 0, all | `make pnr-lean_reduced PNR_XP_CELLS=0` |
 | the same layout, worst setup / hold slack at the slow corner: clk, tck, maximum-delay paths, recovery / removal | 0 ps (the same latch) / +37.4 ps, +5,616 / +64.3 ps, +362 ps, +1,520 / +167 ps; total negative slack 0 | 0 | `make pnr-lean_reduced PNR_XP_CELLS=0` |
 | the same at the fast corner | 0 ps / +10.5 ps, +5,815 / +28.6 ps, +870 ps, +1,866 / +76 ps; total negative slack 0 | 0 | `make pnr-lean_reduced PNR_XP_CELLS=0` |
-| gate-level simulation of the layout flow's netlists from X in Icarus: Full (71,647 cells) and Lean (53,998 cells) | both pass, 0 errors, no unknown control output after reset, Full in 133 s and Lean in 140 s | pass | `make gls` |
+| gate-level simulation of the layout flow's netlists from X in Icarus: Full (71,718 cells) and Lean (53,922 cells) | both pass, 0 errors, no unknown control output after reset, Full in 527 s at a load of about 13 and Lean in 144 s | pass | `make gls` |
 | line and branch coverage per unit over the whole list, Full and Lean builds merged | every unit at 90% or with each miss waived, lowest `wm_repair_seq` 93.1% / 93.7%, the ROM collar 25 of 25 lines and 14 of 14 branches; every covergroup bin hit (run x shape x order x background 180/180, repair outcome x shape 12/12, CAM overflow by op 6/6, fuse errors 4/4, reset x programming phase 18/18, reset x load phase 15/15, ROM runs 7/7, ROM refusals 5/5, ROM collar events 6/6, resets in a ROM run 3/3) | 90% | `make coverage` |
 | unit proofs: diagnosis FIFO, register crossing, fail CAM, repair chain, fuse controller (blown, commit) | 12 tasks proved, 79 s beside the tests and mutants in `.ci/run` | all proved within 5 min | `make formal` |
 | tests | 253 of 253 passed, none listed known failing | all pass | `make test` in `.ci/run` |
@@ -283,17 +284,17 @@ fanout, slew and capacitance without placement, and `make synth` times that
 same netlist. Plain `repair_design` leaves cells without a location alone, so
 its pre-placement round does the buffering, with wires that add no load. The
 table per unit comes from the `make synth` run that keeps the hierarchy, whose
-sum is 7,008 um2. The allowances are for that run.
+sum is 7,053 um2. The allowances are for that run.
 
 | part | area, um2 | allowance, um2 |
 |---|---|---|
 | 48 collars (test mux, compare, isolation, readout mask, pipeline flops) | 1,864 | 2,100 |
 | 16 SECDED encoder and decoder pairs with their INTEST multiplexers | 921 | 1,000 |
 | spines and return lines | 148 | 100 |
-| four controllers with FIFO, fetch, repair sequencer and program store | 1,246 | 1,170 |
+| four controllers with FIFO, fetch, repair sequencer and program store | 1,256 | 1,170 |
 | TAP, 1500 network, wrappers, WBR cells, INTEST registers | 339 | 320 |
-| register map, APB, scheduler | 659 | 600 |
-| three fail CAMs with spare records, three BIRA engines | 942 | 700 |
+| register map, APB, scheduler | 660 | 600 |
+| three fail CAMs with spare records, three BIRA engines | 977 | 700 |
 | repair chains | 538 | 430 |
 | fuse controller | 186 | 180 |
 | top-level synchronizers and glue | 165 | 100 |
@@ -302,7 +303,7 @@ One collar measures 54.6 um2 on S72 (plus 57.6 um2 for its SECDED pair),
 45.6 um2 on T128 and 16.3 um2 on S32. The ROM collar, which only the reduced
 builds hold, measures 29.7 um2 in the hierarchical run of the Full reduced
 build that `make synth` also makes, 11.0 um2 of it the MISR. The flattened
-netlist holds 71,647 cells, 1,179 of them BUFx2.
+netlist holds 71,718 cells, 1,156 of them BUFx2.
 
 The formal proofs of `make formal`, each a harness around the unit's RTL. The
 clock gates become enables of single-clock flops (`formalff -declockgate`), and
@@ -329,9 +330,9 @@ chain not with more than three memories (each `.sby` gives its reason).
 Each line gives an open point and its reason.
 
 - The area target is missed. The buffered, flattened Full default measures
-  8,182 um2 against 7,081 um2 (`make synth`, xp drive strengths used). As
-  synthesized it measures 7,047 um2, and the pre-placement round of
-  `repair_design` adds 1,135 um2. On an earlier netlist without the xp cells, a
+  8,227 um2 against 7,081 um2 (`make synth`, xp drive strengths used). As
+  synthesized it measures 7,083 um2, and the pre-placement round of
+  `repair_design` adds 1,143 um2. On an earlier netlist without the xp cells, a
   trace of that round's changes found 7,192 inserted buffers, all from its gain
   buffering and none for a slew, capacitance or fanout violation (827 um2, of
   which 515 um2 on nets of more than ten loads), and 11,315 upsized cells,
@@ -340,13 +341,19 @@ Each line gives an open point and its reason.
   INTEST enable, the T128 output hold, `test_active` into the macro
   multiplexers, the class values into the write data). Eight of the ten rows of
   the run that keeps the hierarchy are over their allowances, and that run
-  sums to 7,008 um2 against 6,700 um2. The three largest overruns are the fail
-  CAMs and BIRA engines (942 against 700 um2), the repair chains (538 against
-  430 um2) and the controllers (1,246 against 1,170 um2). The rest of the CAM
+  sums to 7,053 um2 against 6,700 um2. The three largest overruns are the fail
+  CAMs and BIRA engines (977 against 700 um2), the repair chains (538 against
+  430 um2) and the controllers (1,256 against 1,170 um2). The rest of the CAM
   row is the BIRA feed multiplexer and the per-order marks, and the controller
   row is the program-store read multiplexer, the readout window and the
   engine's element register. The best figure reached is 8,170 um2, on the RTL
   before the fetch pointer and the lag counter's op index had their resets.
+  The asynchronous resets on the lag counter's last op index, the diagnosis
+  skip, bit and hold counters, the BIRA counters and per-order marks and the
+  scheduler's batch weights add 44.2 um2 to the buffered figure and 45.0 um2
+  to the run that keeps the hierarchy (`make synth`, against the RTL without
+  them). Of the 45.0 um2, the BIRA engines take 34.5 um2 (28.3 um2 of it the
+  15 order units), the controllers 9.8 um2 and the scheduler 0.8 um2.
 - The S72 collar's INTEST enable is one flop per collar, set only under the
   collar's output hold and cleared a cycle before the hold ends, and the SDC
   declares one false path from each such flop to its own collar's `f72_rdata`,
@@ -372,23 +379,29 @@ Each line gives an open point and its reason.
   ease congestion and pin access. Both reduced layouts with them are routed
   with 0 DRC and 0 antenna violations and meet setup and hold at both corners,
   which is the condition for using them (with the ROM cluster, and without the
-  xp cells on the earlier three-cluster builds as well). Two reset-free flops stayed unknown
-  in a gate-level run from X with these cells (bit 0 of a controller's fetch
-  pointer and of its lag counter's op index), because the mapping built their
-  loads with the flop's own output on two paths, 0 in silicon but X in a
-  four-valued simulation. Both now have a reset, whose area was not measured
-  apart. Other reset-free flops have the same shape, a synchronous clear or
-  load followed by a count or toggle: the engine's op index, address counter
-  and pause counters, the lag counter's address, the diagnosis skip counter
-  and readout bit and hold counters, the BIRA step, order and write counters
-  and its per-order marks, the scheduler's batch weights and the ROM MISR
-  (which the specification keeps reset-free). None of them is read before its
-  clear. Unit netlists of an S32 controller and an S72 BIRA simulated from X in
-  Icarus resolve every one of them, and the flattened netlists pass `make gls`,
-  but another mapping may again build a clear with the flop's own output on two
-  paths. Resets on all of them would add about 68 um2 to the Full default
-  (single-unit synthesis runs, not `make synth`), so they are left without one
-  while the area target is missed.
+  xp cells on the earlier three-cluster builds as well). Two reset-free flops
+  stayed unknown in a gate-level run from X with these cells (bit 0 of a
+  controller's fetch pointer and of its lag counter's op index), because the
+  mapping built their loads with the flop's own output on two paths, 0 in
+  silicon but X in a four-valued simulation. Both now have a reset.
+- The engine's op index and pause counters still have a synchronous clear and
+  no reset, against the rule that every counter or index that sequences a
+  state machine or decides when something ends is reset. Neither is read
+  before its clear, and the flattened netlists pass `make gls`, but another
+  mapping may again build the clear with the flop's own output on two paths.
+  Every other such counter has an asynchronous reset. The flops below keep a
+  synchronous load without a reset, because the area rules leave address,
+  payload and signature fields and fields whose valid bit is reset without
+  one. None of them is read before its load.
+
+  | flops | rule |
+  |---|---|
+  | address counters of the engine and the lag counter, and the lag counter's direction bit | address |
+  | lag counter's element index, which only goes into a diagnosis entry | payload |
+  | ROM MISR | signature, reset-free by the specification |
+  | BIRA spare counts left after the must-repair lines, accepted spares, crossing and superseded flags | read only in analysis states after a start, or under `bira_ok`, both reset |
+  | scheduler candidate index and weight | valid bit `cand_valid_q` reset |
+
 - A user program that ends in two or more pause elements ends ABORTED when
   the controller sees a stop in any of them but the last, even long after its
   last op. The engine decides by the rule of the specification only in the
@@ -398,8 +411,8 @@ Each line gives an open point and its reason.
   and wires that add no load, so hold is checked before clock tree synthesis
   and the clock tree's insertion delay is not in the setup figures. Before
   buffering, the worst paths start at the core reset synchronizer, whose
-  output is unbuffered (-7,813 ps recovery, -6,916 ps into the enables of
-  clock gates).
+  output is unbuffered (-18,960 ps recovery). The worst clk setup slack
+  before buffering is -16,593 ps.
 - `make coverage` over the whole test list on the six simulation builds and
   the unit benches (236 simulations, all passing) meets 90% of lines
   and branches in every unit or waives each miss with its reason in
