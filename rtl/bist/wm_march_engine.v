@@ -404,7 +404,7 @@ module wm_march_engine #(
 
   wm_gated_reg #(
       .WIDTH    (CUR_W),
-      .HAS_RESET(0)
+      .HAS_RESET(1)
   ) u_cur (
       .clk  (clk),
       .rst_n(rst_n),
@@ -415,7 +415,7 @@ module wm_march_engine #(
 
   wm_gated_reg #(
       .WIDTH    (PRE_W),
-      .HAS_RESET(0)
+      .HAS_RESET(1)
   ) u_pre (
       .clk  (clk),
       .rst_n(rst_n),
@@ -460,18 +460,22 @@ module wm_march_engine #(
   // Register control state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eng_state_q      <= ENG_IDLE;
-      eng_cnt_q        <= {CNT_W{1'b0}};
-      eng_fetch_wait_q <= 1'b0;
-      eng_fetch_end_q  <= 1'b0;
-      eng_next_valid_q <= 1'b0;
-      eng_elem_q       <= {ELEM_IDX_W{1'b0}};
-      eng_op_q         <= OP_IDLE;
-      eng_done_q       <= 1'b0;
-      eng_early_q      <= 1'b0;
-      eng_list_stop_q  <= 1'b0;
-      eng_check_q      <= 1'b0;
-      eng_fetch_ptr_q  <= {FETCH_ADDR_W{1'b0}};
+      eng_state_q           <= ENG_IDLE;
+      eng_cnt_q             <= {CNT_W{1'b0}};
+      eng_fetch_wait_q      <= 1'b0;
+      eng_fetch_end_q       <= 1'b0;
+      eng_next_valid_q      <= 1'b0;
+      eng_elem_q            <= {ELEM_IDX_W{1'b0}};
+      eng_op_q              <= OP_IDLE;
+      eng_done_q            <= 1'b0;
+      eng_early_q           <= 1'b0;
+      eng_list_stop_q       <= 1'b0;
+      eng_check_q           <= 1'b0;
+      eng_fetch_ptr_q       <= {FETCH_ADDR_W{1'b0}};
+      eng_fetch_store_end_q <= 1'b0;
+      eng_next_final_q      <= 1'b0;
+      eng_cur_final_q       <= 1'b0;
+      eng_op_idx_q          <= {OP_IDX_W{1'b0}};
     end else begin
       eng_state_q <= eng_state_d;
       eng_cnt_q   <= eng_cnt_d;
@@ -492,6 +496,14 @@ module wm_march_engine #(
       end
       if (eng_fetch_take) eng_fetch_wait_q <= 1'b1;
       else if (fetch_valid) eng_fetch_wait_q <= 1'b0;
+      if (eng_fetch_take && !eng_start)
+        eng_fetch_store_end_q <= eng_from_store && eng_fetch_ptr_q == STORE_LAST_ADDR;
+      if (fetch_valid && !eng_start) eng_next_final_q <= eng_fetch_final;
+      if (eng_load) eng_cur_final_q <= eng_next_final_q;
+
+      // op index
+      if (eng_load) eng_op_idx_q <= {OP_IDX_W{1'b0}};
+      else if (eng_issue) eng_op_idx_q <= eng_last_op_hit ? {OP_IDX_W{1'b0}} : eng_op_idx_q + 1'b1;
 
       // element sequence
       if (eng_start) eng_elem_q <= {ELEM_IDX_W{1'b0}};
@@ -516,18 +528,8 @@ module wm_march_engine #(
     end
   end
 
-  // Register the element words and issue data
-  // These load before their first use after a start, so they carry no reset. The
-  // fetch pointer has one: an xp-cell mapping builds its start load as
-  // (q | a) & !(q & b), which a gate-level run that starts from X cannot resolve.
+  // Register the issue data
   always @(posedge clk) begin
-    if (eng_fetch_take && !eng_start)
-      eng_fetch_store_end_q <= eng_from_store && eng_fetch_ptr_q == STORE_LAST_ADDR;
-    if (fetch_valid && !eng_start) eng_next_final_q <= eng_fetch_final;
-    if (eng_load) eng_cur_final_q <= eng_next_final_q;
-    if (eng_load) eng_op_idx_q <= {OP_IDX_W{1'b0}};
-    else if (eng_issue) eng_op_idx_q <= eng_last_op_hit ? {OP_IDX_W{1'b0}} : eng_op_idx_q + 1'b1;
-
     eng_addr_q <= eng_addr_d;
     eng_x_q    <= eng_x_d;
     eng_y_q    <= eng_y_d;

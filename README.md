@@ -376,10 +376,11 @@ Each line gives an open point and its reason.
   in a gate-level run from X with these cells (bit 0 of a controller's fetch
   pointer and of its lag counter's op index), because the mapping built their
   loads with the flop's own output on two paths, 0 in silicon but X in a
-  four-valued simulation. Both now have a reset, whose area was not measured
-  apart. Other reset-free flops have the same shape, a synchronous clear or
-  load followed by a count or toggle: the engine's op index, address counter
-  and pause counters, the lag counter's address, the diagnosis skip counter
+  four-valued simulation. Both now have a reset, and so do the engine's op
+  index, its pause counters and its flags that mark the program's last
+  element. Their area was not measured apart. Other reset-free flops have the same shape, a synchronous clear or
+  load followed by a count or toggle: the engine's address counter, the lag
+  counter's address, the diagnosis skip counter
   and readout bit and hold counters, the BIRA step, order and write counters
   and its per-order marks, the scheduler's batch weights and the ROM MISR
   (which the specification keeps reset-free). None of them is read before its
