@@ -57,34 +57,33 @@ module wm_march_engine_sva #(
     parameter int MAXS   = 1,
     parameter int IS_ROM = 0
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       eng_start,
-    input logic       eng_stop_req,
-    input logic       eng_fill_stop,
-    input logic       eng_halt,
-    input logic       eng_run_end,
-    input logic       eng_load,
-    input logic       eng_next_pause,
-    input logic       eng_next_final_q,
-    input logic       eng_cur_final_q,
-    input logic       eng_check,
-    input logic       eng_done_q,
-    input logic       eng_early_q,
-    input logic [1:0] eng_op_q,
-    input logic       eng_in_idle,
-    input logic       eng_in_run,
-    input logic       eng_in_pause,
-    input logic       eng_in_stopped,
-    input logic       eng_issue,
-    input logic       eng_walking,
-    input logic       eng_in_release,
-    input logic       eng_in_check,
-    input logic       eng_stop_now,
-    input logic       eng_fill_now,
-    input logic       fetch_req,
-    input logic       eng_fetch_wait_q,
-    input logic       eng_next_valid_q
+    input logic        clk,
+    input logic        rst_n,
+    input logic        eng_start,
+    input logic        eng_stop_req,
+    input logic        eng_fill_stop,
+    input logic        eng_halt,
+    input logic        eng_run_end,
+    input logic        eng_check,
+    input logic        eng_done_q,
+    input logic        eng_early_q,
+    input logic [ 1:0] eng_op_q,
+    input logic        eng_in_idle,
+    input logic        eng_in_run,
+    input logic        eng_in_pause,
+    input logic        eng_in_stopped,
+    input logic        eng_issue,
+    input logic        eng_walking,
+    input logic        eng_in_release,
+    input logic        eng_in_check,
+    input logic        eng_stop_now,
+    input logic        eng_fill_now,
+    input logic        fetch_req,
+    input logic        fetch_valid,
+    input logic [19:0] fetch_data,
+    input logic        eng_fetch_final,
+    input logic        eng_fetch_wait_q,
+    input logic        eng_next_valid_q
 );
 
   wire eng_access = eng_op_q == 2'd1 || eng_op_q == 2'd2;
@@ -146,39 +145,72 @@ module wm_march_engine_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       eng_done_q && stop_in_spine_q |-> eng_early_q);
 
-  // Mark the cycle from which the batch issues no more test ops. The last op is issued with
-  // the end of the final element, with the load of a closing pause, or as the signature check.
-  logic issued_all_q;
-  logic ops_seen_q;
-  logic fill_seen_q;
-  logic stop_counts_q;
-  wire  last_issue = (IS_ROM == 0) ? (eng_run_end && eng_cur_final_q) ||
-      (eng_load && eng_next_pause && eng_next_final_q) : eng_in_check && !eng_halt;
+  // Mark the cycle from which a ROM batch issues no more test ops, the signature check
+  logic       issued_all_q;
+  logic       ops_seen_q;
+  logic       fill_seen_q;
+  logic       stop_counts_q;
+  wire        last_issue = eng_in_check && !eng_halt;
+
+  // Count the normal elements that the batch fetched and those that it finished before its
+  // first stop. Any normal element fetched beyond those still had ops to issue at the stop.
+  logic [5:0] normal_fetched_q;
+  logic [5:0] normal_done_q;
+  logic [5:0] done_at_stop_q;
+  logic       stop_seen_q;
+  logic       final_fetched_q;
+  wire        stop_seen = eng_stop_req && !eng_in_idle;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issued_all_q  <= 1'b0;
-      ops_seen_q    <= 1'b0;
-      fill_seen_q   <= 1'b0;
-      stop_counts_q <= 1'b0;
+      issued_all_q     <= 1'b0;
+      ops_seen_q       <= 1'b0;
+      fill_seen_q      <= 1'b0;
+      stop_counts_q    <= 1'b0;
+      normal_fetched_q <= 6'd0;
+      normal_done_q    <= 6'd0;
+      done_at_stop_q   <= 6'd0;
+      stop_seen_q      <= 1'b0;
+      final_fetched_q  <= 1'b0;
     end else if (eng_start) begin
-      issued_all_q  <= 1'b0;
-      ops_seen_q    <= 1'b0;
-      fill_seen_q   <= 1'b0;
-      stop_counts_q <= 1'b0;
+      issued_all_q     <= 1'b0;
+      ops_seen_q       <= 1'b0;
+      fill_seen_q      <= 1'b0;
+      stop_counts_q    <= 1'b0;
+      normal_fetched_q <= 6'd0;
+      normal_done_q    <= 6'd0;
+      done_at_stop_q   <= 6'd0;
+      stop_seen_q      <= 1'b0;
+      final_fetched_q  <= 1'b0;
     end else begin
       if (last_issue) issued_all_q <= 1'b1;
       if (eng_access || eng_check) ops_seen_q <= 1'b1;
       if (eng_fill_stop && !eng_in_idle) fill_seen_q <= 1'b1;
-      if (eng_stop_req && !eng_in_idle && (!issued_all_q || in_spine)) stop_counts_q <= 1'b1;
+      if (IS_ROM != 0 && stop_seen && (!issued_all_q || in_spine)) stop_counts_q <= 1'b1;
+      if (IS_ROM == 0 && stop_seen && in_spine) stop_counts_q <= 1'b1;
+
+      if (fetch_valid && !fetch_data[19]) normal_fetched_q <= normal_fetched_q + 6'd1;
+      if (fetch_valid && eng_fetch_final) final_fetched_q <= 1'b1;
+      if (eng_run_end) normal_done_q <= normal_done_q + 6'd1;
+      if (stop_seen && !stop_seen_q) begin
+        stop_seen_q    <= 1'b1;
+        done_at_stop_q <= normal_done_q;
+      end
     end
   end
+
+  wire ops_after_stop = (IS_ROM == 0) && stop_seen_q && normal_fetched_q > done_at_stop_q;
 
   // Decide the end of a batch with test ops by the stop rule alone: early exactly when a
   // stop came before the last op left the spine. A fill ends a batch early by its own rule.
   a_end_follows_stop_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      eng_done_q && ops_seen_q && !fill_seen_q |-> eng_early_q == stop_counts_q);
+      eng_done_q && ops_seen_q && !fill_seen_q |-> eng_early_q == (stop_counts_q || ops_after_stop));
+
+  // A stop that leaves the batch complete must have let the engine see the program's end
+  a_late_stop_saw_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_done_q && stop_seen_q && !eng_early_q && IS_ROM == 0 |-> final_fetched_q);
 
 endmodule
 
@@ -262,10 +294,6 @@ bind wm_march_engine wm_march_engine_sva #(
     .eng_fill_stop   (eng_fill_stop),
     .eng_halt        (eng_halt),
     .eng_run_end     (eng_run_end),
-    .eng_load        (eng_load),
-    .eng_next_pause  (eng_next_pause),
-    .eng_next_final_q(eng_next_final_q),
-    .eng_cur_final_q (eng_cur_final_q),
     .eng_check       (eng_check),
     .eng_done_q      (eng_done_q),
     .eng_early_q     (eng_early_q),
@@ -281,6 +309,9 @@ bind wm_march_engine wm_march_engine_sva #(
     .eng_stop_now    (eng_stop_now),
     .eng_fill_now    (eng_fill_now),
     .fetch_req       (fetch_req),
+    .fetch_valid     (fetch_valid),
+    .fetch_data      (fetch_data),
+    .eng_fetch_final (eng_fetch_final),
     .eng_fetch_wait_q(eng_fetch_wait_q),
     .eng_next_valid_q(eng_next_valid_q)
 );
