@@ -1691,6 +1691,13 @@ R32 controller the SIGCHECK is the last op, so ``t`` is the cycle in which it is
 in the issue register, and a batch that ends early ends without a check
 (`ROM runs`_).
 
+Pause elements issue no ops, so a stop in a pause after the last op follows the
+same rule however many pauses close the program, and a stop in a pause that a
+normal element follows ends the batch early. When the prefetched element does
+not settle which case applies, the controller reads on through the program
+after the stop without issuing, until it meets a normal element or the last
+one. The drain then starts a few cycles later for each pause element it reads.
+
 Test time
 ---------
 

@@ -71,6 +71,7 @@ module wm_march_engine #(
   localparam [STATE_W-1:0] ENG_STOPPING = 4'd8;
   localparam [STATE_W-1:0] ENG_STOPPED = 4'd9;
   localparam [STATE_W-1:0] ENG_CHECK = 4'd10;
+  localparam [STATE_W-1:0] ENG_SCAN = 4'd11;
 
   localparam [CNT_W-1:0] DRAIN_LAST = LATENCY[CNT_W-1:0] - 1'b1;
   localparam [CNT_W-1:0] SETTLE_LAST = MAXS[CNT_W-1:0];
@@ -119,6 +120,7 @@ module wm_march_engine #(
   wire eng_in_release = eng_state_q == ENG_RELEASE;
   wire eng_in_stopped = eng_state_q == ENG_STOPPED;
   wire eng_in_check = (IS_ROM != 0) && (eng_state_q == ENG_CHECK);
+  wire eng_in_scan = (IS_ROM == 0) && (eng_state_q == ENG_SCAN);
   wire eng_active = eng_in_setup | eng_in_run | eng_in_pause | eng_in_wait | eng_in_check;
   wire eng_abortable = eng_active | (eng_state_q == ENG_STOPPING) | eng_in_stopped;
   wire eng_start = batch_start & eng_in_idle;
@@ -254,13 +256,27 @@ module wm_march_engine #(
     end
   end
 
+  // Tell whether an op can still follow
+  wire eng_quiet = (IS_ROM == 0) & (eng_in_pause | eng_in_wait);
+  wire eng_more_ops = eng_next_valid_q & ~eng_next_pause;
+  wire eng_rest_quiet = (eng_in_pause & eng_cur_final_q) | (eng_next_valid_q & eng_next_pause & eng_next_final_q);
+  wire eng_rest_known = eng_more_ops | eng_rest_quiet;
+  wire eng_scan_skip = eng_in_scan & eng_next_valid_q & ~eng_rest_known;
+
   // Decide the events of this cycle
   // A fill comes straight from the return register, so the op after it is already an IDLE.
   wire eng_stop_now = eng_stop_req & eng_abortable;
-  // A hold drops an op still ahead of the farthest collar, so a stop then ends the batch early
-  wire eng_tail_pause = eng_in_pause & eng_cur_final_q;
-  wire eng_stop_late = eng_stop_req & ((eng_state_q == ENG_DRAIN) | eng_tail_pause) & eng_ahead;
   wire eng_fill_now = eng_fill_stop & eng_active;
+  wire eng_quiet_stop = eng_stop_now & eng_quiet & ~eng_fill_now;
+
+  // A hold drops an op still ahead of the farthest collar, so a stop then ends the batch early.
+  // A stop in a pause or fetch wait that cannot yet tell whether ops follow moves to the scan
+  // state, which reads on through the program without issuing until it meets a normal element
+  // or the last one.
+  wire eng_quiet_early = eng_quiet_stop & (eng_ahead | eng_more_ops);
+  wire eng_scan_go = eng_quiet_stop & ~eng_ahead & ~eng_rest_known;
+  wire eng_scan_early = eng_in_scan & eng_more_ops;
+  wire eng_stop_late = eng_stop_req & (eng_state_q == ENG_DRAIN) & eng_ahead;
   wire eng_halt = eng_stop_now | eng_fill_now;
   wire eng_issue = eng_in_run & ~eng_halt;
   wire eng_stop_hit = eng_issue & eng_stop_match;
@@ -285,8 +301,10 @@ module wm_march_engine #(
       end
       ENG_SETUP, ENG_RUN, ENG_PAUSE, ENG_WAIT: begin
         if (eng_halt || (eng_elem_end && eng_cur_final_q)) begin
-          eng_state_d = (IS_ROM != 0 && !eng_halt) ? ENG_CHECK : ENG_DRAIN;
-          eng_cnt_d   = {CNT_W{1'b0}};
+          if (IS_ROM != 0 && !eng_halt) eng_state_d = ENG_CHECK;
+          else if (eng_scan_go) eng_state_d = ENG_SCAN;
+          else eng_state_d = ENG_DRAIN;
+          eng_cnt_d = {CNT_W{1'b0}};
         end else if (eng_cmd_end) begin
           eng_state_d = eng_keep ? ENG_SETTLE : ENG_RELEASE;
           eng_cnt_d   = {CNT_W{1'b0}};
@@ -305,6 +323,12 @@ module wm_march_engine #(
           eng_cnt_d   = {CNT_W{1'b0}};
         end else begin
           eng_cnt_d = eng_cnt_q + 1'b1;
+        end
+      end
+      ENG_SCAN: begin
+        if (eng_rest_known) begin
+          eng_state_d = ENG_DRAIN;
+          eng_cnt_d   = {CNT_W{1'b0}};
         end
       end
       ENG_RELEASE: begin
@@ -425,8 +449,8 @@ module wm_march_engine #(
   );
 
   // Prefetch the next element
-  wire eng_fetch_req = eng_active & ~eng_cmd_only & ~eng_next_valid_q & ~eng_fetch_wait_q &
-      ~eng_fetch_end_q;
+  wire eng_fetch_req = (eng_active | eng_in_scan) & ~eng_cmd_only & ~eng_next_valid_q &
+      ~eng_fetch_wait_q & ~eng_fetch_end_q;
   wire eng_fetch_take = eng_fetch_req & fetch_gnt;
   wire eng_from_store = (IS_ROM == 0) & cfg_algo[ALGO_STORE_BIT];
   wire eng_fetch_final = fetch_data[ELEM_LAST_BIT] | eng_fetch_store_end_q;
@@ -490,7 +514,7 @@ module wm_march_engine #(
         if (fetch_valid) begin
           eng_next_valid_q <= 1'b1;
           eng_fetch_end_q  <= eng_fetch_final;
-        end else if (eng_load) begin
+        end else if (eng_load || eng_scan_skip) begin
           eng_next_valid_q <= 1'b0;
         end
       end
@@ -519,7 +543,9 @@ module wm_march_engine #(
         eng_early_q     <= 1'b0;
         eng_list_stop_q <= 1'b0;
       end else begin
-        if ((eng_halt && !eng_tail_pause) || eng_stop_hit || eng_stop_late) eng_early_q <= 1'b1;
+        if ((eng_halt && !eng_quiet_stop) || eng_quiet_early || eng_scan_early || eng_stop_hit ||
+            eng_stop_late)
+          eng_early_q <= 1'b1;
         if (eng_fill_stop && !eng_in_idle) begin
           eng_early_q     <= 1'b1;
           eng_list_stop_q <= 1'b1;

@@ -358,7 +358,8 @@ Each line gives an open point and its reason.
   blocks past 40,000 cells, because a die sized for the 17,358 pins of the
   Full default places the collars far from their memories' pins. Both reduced
   layouts with the ROM cluster ran on the RTL before the end-of-run decision
-  for programs that end in a pause (a few gates of the engine, no flop), the
+  for programs that end in pauses and the resets of the engine's op index,
+  pause counters and last-element flags, the
   Full one in 58 min and the Lean one in 40 min with six OpenROAD threads. The
   first Lean layout ended with one metal spacing violation on M5 between `clk`
   and `m128_din[28]`, whose pins the pin placer had put one track apart, inside
@@ -390,11 +391,6 @@ Each line gives an open point and its reason.
   paths. Resets on all of them would add about 68 um2 to the Full default
   (single-unit synthesis runs, not `make synth`), so they are left without one
   while the area target is missed.
-- A user program that ends in two or more pause elements ends ABORTED when
-  the controller sees a stop in any of them but the last, even long after its
-  last op. The engine decides by the rule of the specification only in the
-  final element, because it cannot tell that only pauses follow. A program
-  that ends in one pause element follows the rule.
 - The timing of the default builds in `make synth` is read with ideal clocks
   and wires that add no load, so hold is checked before clock tree synthesis
   and the clock tree's insertion delay is not in the setup figures. Before
