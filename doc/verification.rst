@@ -479,10 +479,8 @@ Scenario and script files are in ``dv/tests/cases``.
        ``scripts/secded_terms.py`` writes now, each syndrome bit checked
        against its code column
    * - ``march_unit``
-     - the controller's op streams cycle by cycle against the model, and the
-       end of a batch for an abort and a hold seen at ``t + L - 1`` and
-       ``t + L`` on every shape, for the ROM check, and for programs that end
-       in a pause
+     - the controller's op streams cycle by cycle against the model, the ROM
+       check, and the cases of `End of a run in the controller bench`_
    * - ``bira_unit``
      - the fail CAM, spare records and analysis on the model's maps, with
        both BIRA figures
@@ -1201,6 +1199,49 @@ The model counts a fail as issued before the stop when it is within three
 positions of the filling op in the same element, because the fail latency is
 at least four cycles. It refuses to generate a case whose result would depend
 on the stop latency (a fail 4 to 24 positions after the filling op).
+
+End of a run in the controller bench
+====================================
+
+The end-of-run lanes of ``march_unit`` run a controller alone against a
+collar stub that returns each read's fail ``L + 3`` cycles after issue and
+drops every read that a hold reaches before its collar. A hold seen in cycle
+``h`` drops a read issued in cycle ``i`` when ``i + L >= h + 1``. The faulty
+memory fails only the program's last read, and the good memory fails none.
+Each case must end with the result that the end-of-run rule of the
+specification gives, and the stop must land where it was aimed: ``c - t``
+cycles after the last op for a stop after the last op, and in the named pause
+element (CTRL_STATUS.STATE 4 and the element index) for a stop in a pause.
+
+.. list-table::
+   :header-rows: 1
+
+   * - lanes
+     - programs
+     - stops, each as an abort and as a hold, faulty and good memory
+   * - S72 (``L`` = 2), T128 (``L`` = 4), S32 (``L`` = 1 and 3)
+     - ⇑(w0) ⇓(r0), which ends in a read, and ⇑(w0) ⇓(r0,w0), which ends in
+       a write
+     - none, ``t + L - 1``, ``t + L``
+   * - S32 (``L`` = 1 and 4)
+     - ⇑(w0) ⇓(r0) followed by one, two and three pauses of 14, 11 and 9
+       cycles
+     - none, ``t + L - 1`` and ``t + L`` (both in the first pause), and five
+       cycles into every pause
+   * - S32 (``L`` = 1 and 4)
+     - ⇑(w0), two pauses, ⇓(r0), one pause
+     - none, five cycles into each of the first two pauses (ops still to
+       come), ``t + L - 1``, ``t + L``, and five cycles into the last pause
+
+A stop in the first of three closing pauses makes the engine read ahead
+through the second pause before it ends the batch, and a stop in the first of
+two inner pauses makes it read ahead to the normal element behind them. The
+bound checker ``a_end_follows_stop_rule`` decides the same rule independently
+in every simulation. It counts the normal elements that the batch fetched and
+those it finished before its first stop, so a batch must end early exactly when
+a stop met an access still ahead of a collar or came while a fetched normal
+element had ops left. ``a_late_stop_saw_end`` requires that a batch which a
+stop leaves complete fetched the program's last element.
 
 Holds at the end of a run
 =========================

@@ -1353,88 +1353,95 @@ module tb_march;
       .failed     (rom_failed[1])
   );
 
-  // Two controllers ending in a pause, on a store of their own
-  localparam int NUM_TAIL_LANES = 2;
-  localparam int TAIL_MAXS[NUM_TAIL_LANES] = '{1, 4};
-  localparam int TAIL_BASE[NUM_TAIL_LANES] = '{0, 3};
+  // End-of-run controllers, on two stores of their own: one lane per SRAM shape with stops
+  // after the last op, and two lanes with programs that end in pauses
+  localparam int NUM_END_LANES = 6;
+  localparam int END_SHAPE[NUM_END_LANES] = '{0, 1, 2, 2, 2, 2};
+  localparam int END_MAXS[NUM_END_LANES] = '{2, 4, 1, 3, 1, 4};
+  localparam bit END_TAIL[NUM_END_LANES] = '{0, 0, 0, 0, 1, 1};
+  localparam int END_PORT[NUM_END_LANES] = '{0, 1, 2, 3, 0, 1};
 
-  logic                      tail_we;
-  logic [               4:0] tail_waddr;
-  logic [              19:0] tail_wdata;
-  logic [              19:0] tail_wdata_q;
-  logic [               3:0] tail_fetch_req;
-  logic [              23:0] tail_fetch_addr;
-  logic [               3:0] tail_fetch_gnt;
-  logic [              19:0] tail_fetch_data;
-  logic [               3:0] tail_fetch_valid;
+  logic                     end_we;
+  logic [              4:0] end_waddr;
+  logic [             19:0] end_wdata;
+  logic [             19:0] end_wdata_q;
+  logic [              1:0] end_store_we;
+  logic [              3:0] end_fetch_req     [2];
+  logic [             23:0] end_fetch_addr    [2];
+  logic [              3:0] end_fetch_gnt     [2];
+  logic [             19:0] end_fetch_data    [2];
+  logic [              3:0] end_fetch_valid   [2];
 
-  int                        tail_errors      [NUM_TAIL_LANES];
-  int                        tail_passed      [NUM_TAIL_LANES];
-  int                        tail_failed      [NUM_TAIL_LANES];
-  logic [NUM_TAIL_LANES-1:0] tail_finished;
+  int                       end_errors        [NUM_END_LANES];
+  int                       end_passed        [NUM_END_LANES];
+  int                       end_failed        [NUM_END_LANES];
+  logic [NUM_END_LANES-1:0] end_finished;
 
-  assign tail_fetch_req[3:2]    = 2'b00;
-  assign tail_fetch_addr[23:12] = 12'd0;
+  assign end_fetch_req[1][3:2]    = 2'b00;
+  assign end_fetch_addr[1][23:12] = 12'd0;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) tail_wdata_q <= 20'd0;
-    else if (tail_we) tail_wdata_q <= tail_wdata;
+    if (!rst_n) end_wdata_q <= 20'd0;
+    else if (end_we) end_wdata_q <= end_wdata;
   end
 
-  wm_prog_store u_tail_store (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ps_we      (tail_we),
-      .ps_waddr   (tail_waddr),
-      .ps_wdata   (tail_wdata_q),
-      .ps_rd      (1'b0),
-      .ps_raddr   (5'd0),
-      .ps_rdata   (),
-      .fetch_req  (tail_fetch_req),
-      .fetch_addr (tail_fetch_addr),
-      .fetch_gnt  (tail_fetch_gnt),
-      .fetch_data (tail_fetch_data),
-      .fetch_valid(tail_fetch_valid)
-  );
-
-  for (genvar lane = 0; lane < NUM_TAIL_LANES; lane++) begin : g_tail
-    tb_march_tail_lane #(
-        .MAXS(TAIL_MAXS[lane]),
-        .BASE(TAIL_BASE[lane]),
-        .LANE(lane),
-        .SEED(71 + 6 * lane)
-    ) u_tail_lane (
+  for (genvar store = 0; store < 2; store++) begin : g_end_store
+    wm_prog_store u_store (
         .clk        (clk),
         .rst_n      (rst_n),
-        .go         (go),
-        .fetch_req  (tail_fetch_req[lane]),
-        .fetch_addr (tail_fetch_addr[6*lane+:6]),
-        .fetch_gnt  (tail_fetch_gnt[lane]),
-        .fetch_valid(tail_fetch_valid[lane]),
-        .fetch_data (tail_fetch_data),
-        .finished   (tail_finished[lane]),
-        .errors     (tail_errors[lane]),
-        .passed     (tail_passed[lane]),
-        .failed     (tail_failed[lane])
+        .ps_we      (end_we && end_store_we[store]),
+        .ps_waddr   (end_waddr),
+        .ps_wdata   (end_wdata_q),
+        .ps_rd      (1'b0),
+        .ps_raddr   (5'd0),
+        .ps_rdata   (),
+        .fetch_req  (end_fetch_req[store]),
+        .fetch_addr (end_fetch_addr[store]),
+        .fetch_gnt  (end_fetch_gnt[store]),
+        .fetch_data (end_fetch_data[store]),
+        .fetch_valid(end_fetch_valid[store])
     );
   end
 
-  // Write the program of each tail lane, element by element
-  task automatic load_tail_store();
-    logic [19:0] words[3];
-    for (int lane = 0; lane < NUM_TAIL_LANES; lane++) begin
-      words[0] = 20'h04002;
-      words[1] = 20'h24000;
-      words[2] = 20'hC0000 | 20'(3 * TAIL_MAXS[lane] + 8);
-      for (int word = 0; word < 3; word++) begin
+  for (genvar lane = 0; lane < NUM_END_LANES; lane++) begin : g_end
+    localparam int STORE = END_TAIL[lane] ? 1 : 0;
+    localparam int PORT = END_PORT[lane];
+
+    tb_march_end_lane #(
+        .SHAPE(END_SHAPE[lane]),
+        .MAXS (END_MAXS[lane]),
+        .TAIL (END_TAIL[lane]),
+        .LANE (lane),
+        .SEED (71 + 6 * lane)
+    ) u_end_lane (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .go         (go),
+        .fetch_req  (end_fetch_req[STORE][PORT]),
+        .fetch_addr (end_fetch_addr[STORE][6*PORT+:6]),
+        .fetch_gnt  (end_fetch_gnt[STORE][PORT]),
+        .fetch_valid(end_fetch_valid[STORE][PORT]),
+        .fetch_data (end_fetch_data[STORE]),
+        .finished   (end_finished[lane]),
+        .errors     (end_errors[lane]),
+        .passed     (end_passed[lane]),
+        .failed     (end_failed[lane])
+    );
+  end
+
+  // Write both end-of-run stores, word by word
+  task automatic load_end_stores();
+    for (int store = 0; store < 2; store++) begin
+      for (int word = 0; word < 24; word++) begin
         @(negedge clk);
-        tail_we    = 1'b1;
-        tail_waddr = 5'(TAIL_BASE[lane] + word);
-        tail_wdata = words[word];
+        end_we       = 1'b1;
+        end_store_we = 2'b01 << store;
+        end_waddr    = 5'(word);
+        end_wdata    = tb_march_end_pkg::store_word(store != 0, word);
       end
     end
     @(negedge clk);
-    tail_we = 1'b0;
+    end_we = 1'b0;
   endtask
 
   // Register reads of the store compete for the read port
@@ -1509,7 +1516,7 @@ module tb_march;
     ps_wdata = 20'd0;
     ps_rd    = 1'b0;
     ps_raddr = 5'd0;
-    tail_we  = 1'b0;
+    end_we   = 1'b0;
     load_store();
     wait (rst_n === 1'b0);
     wait (rst_n === 1'b1);
@@ -1537,13 +1544,13 @@ module tb_march;
     end
     @(negedge clk);
     ps_we = 1'b0;
-    $display("loading the closing-pause programs");
-    load_tail_store();
+    $display("loading the end-of-run programs");
+    load_end_stores();
     rd_on = 1;
     go    = 1'b1;
-    $display("running %0d RAM, %0d ROM and %0d closing-pause controllers", NUM_LANES, NUM_ROM_LANES,
-             NUM_TAIL_LANES);
-    wait (&lane_finished && &rom_finished && &tail_finished);
+    $display("running %0d RAM, %0d ROM and %0d end-of-run controllers", NUM_LANES, NUM_ROM_LANES,
+             NUM_END_LANES);
+    wait (&lane_finished && &rom_finished && &end_finished);
     rd_on        = 0;
     total_errors = rd_errors;
     total_passed = 0;
@@ -1558,10 +1565,10 @@ module tb_march;
       total_passed += rom_passed[lane];
       total_failed += rom_failed[lane];
     end
-    for (int lane = 0; lane < NUM_TAIL_LANES; lane++) begin
-      total_errors += tail_errors[lane];
-      total_passed += tail_passed[lane];
-      total_failed += tail_failed[lane];
+    for (int lane = 0; lane < NUM_END_LANES; lane++) begin
+      total_errors += end_errors[lane];
+      total_passed += end_passed[lane];
+      total_failed += end_failed[lane];
     end
     $display("store reads checked: %0d, errors %0d", rd_checks, rd_errors);
     $display("cases: %0d passed, %0d failed, %0d errors", total_passed, total_failed, total_errors);
