@@ -22,6 +22,9 @@ SIM_OPTIONS := --binary --timing --assert --x-initial unique --x-assign unique \
 	-O1 -j $(SIM_JOBS) --output-groups $(SIM_GROUPS) -Wno-fatal \
 	-MAKEFLAGS OPT_FAST=$(SIM_CFLAGS) -MAKEFLAGS OPT_GLOBAL=$(SIM_CFLAGS) -MAKEFLAGS OPT_SLOW=-O0
 
+# The testbench processes of tb_top are compiled like the cold code (dv/tb/tb_objects.mk)
+TB_OPTIONS := -MAKEFLAGS --makefile=$(CURDIR)/dv/tb/tb_objects.mk
+
 # Reuse compiled objects across builds and mutant copies
 ifneq ($(shell command -v ccache),)
 export OBJCACHE := ccache
@@ -59,7 +62,7 @@ $(BUILDS:%=elab-%): elab-%:
 # Verilator skips regeneration when no input changed, so these always run.
 build/sim_%/Vtb: FORCE
 	@mkdir -p $(@D)
-	verilator $(SIM_OPTIONS) $(if $(filter reduced,$*),-DWM_BUILD_REDUCED) \
+	verilator $(SIM_OPTIONS) $(TB_OPTIONS) $(if $(filter reduced,$*),-DWM_BUILD_REDUCED) \
 		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/full_$*.f -f dv/tb/tb.f
 
 # The Lean default build runs two short tests and is needed by no mutant, so its model
@@ -69,7 +72,7 @@ build/simlean_default/Vtb: SIM_MODEL_FLAGS = -MAKEFLAGS OPT_FAST=-O0
 
 build/simlean_%/Vtb: FORCE
 	@mkdir -p $(@D)
-	verilator $(SIM_OPTIONS) $(SIM_MODEL_FLAGS) -DWM_LEAN $(if $(filter reduced,$*),-DWM_BUILD_REDUCED) \
+	verilator $(SIM_OPTIONS) $(TB_OPTIONS) $(SIM_MODEL_FLAGS) -DWM_LEAN $(if $(filter reduced,$*),-DWM_BUILD_REDUCED) \
 		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/lean_$*.f -f dv/tb/tb.f
 
 # Test builds of the reduced file lists without the ROM cluster, for the tests of an
@@ -79,12 +82,12 @@ NOROM_OPTIONS := -DWM_BUILD_NOROM -MAKEFLAGS OPT_FAST=-O0
 
 build/sim_norom/Vtb: FORCE
 	@mkdir -p $(@D)
-	verilator $(SIM_OPTIONS) $(NOROM_OPTIONS) \
+	verilator $(SIM_OPTIONS) $(TB_OPTIONS) $(NOROM_OPTIONS) \
 		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/full_reduced.f -f dv/tb/tb.f
 
 build/simlean_norom/Vtb: FORCE
 	@mkdir -p $(@D)
-	verilator $(SIM_OPTIONS) $(NOROM_OPTIONS) -DWM_LEAN \
+	verilator $(SIM_OPTIONS) $(TB_OPTIONS) $(NOROM_OPTIONS) -DWM_LEAN \
 		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/lean_reduced.f -f dv/tb/tb.f
 
 build/unit_%/Vtb: FORCE
