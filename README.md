@@ -173,6 +173,35 @@ whose time-outs are wall-clock limits, keep their share of the machine. A test
 that runs several processes at once, such as `repair_cases_fresh` with its two
 workers, holds one job slot for each (`jobs=` in `dv/tests/list.txt`).
 
+The runner stops a build after 1,800 s (`BUILD_TIMEOUT` in
+`scripts/run_tests.py`), and a fresh clone builds every model cold. Verilator
+inlines every task into the process that calls it, so each test runner process
+of `tb_top` becomes one coroutine, up to 20 MB of C++ for the isolation tests.
+gcc needs about ten minutes of CPU to compile that file at -O1 and 49 s at -O0,
+so the files that hold only testbench processes are compiled like the cold code,
+without optimization (`dv/tb/tb_objects.mk`). The design logic keeps -O1. A
+per-task `no_inline` is no way out, because Verilator 5.052 refuses it in a
+configuration file and, for a task that drives module signals, in the
+metacomment too (IMPURE). The table gives the cold build of each model alone
+with eight compile jobs and the compiler cache disabled, on this machine while
+other builds kept its load between 13 and 25. The runner column comes
+from `python3 scripts/run_tests.py -j 8` on a fresh compiler cache with 18 tests
+across all seven models, which built every model at once in the runner's eight
+job slots and passed every test in 552 s. The last column gives the earlier
+figures, the one of `build/sim_reduced/Vtb` from the same kind of build
+and the others as the runner recorded them in `dv/tests/cpu_seconds.txt`.
+
+| model | wall time alone | CPU time alone | wall time in the runner | CPU time with the processes at -O1 |
+|---|---|---|---|---|
+| `build/sim_reduced/Vtb` | 296 s | 313 s | 345 s | 1,375 s (597 s wall on eight jobs) |
+| `build/sim_default/Vtb` | 507 s | 464 s | 489 s | 1,050 s |
+| `build/simlean_reduced/Vtb` | 183 s | 211 s | 276 s | 926 s |
+| `build/simlean_default/Vtb` | 233 s | 295 s | 328 s | 230 s (already at -O0) |
+| `build/sim_norom/Vtb` | 199 s | 250 s | 314 s | 227 s (already at -O0) |
+| `build/simlean_norom/Vtb` | 152 s | 193 s | 249 s | 172 s (already at -O0) |
+
+The unit benches do not use `tb_top` and build in 3 s to 128 s of CPU.
+
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds of both variants, Verible format check |
@@ -492,10 +521,18 @@ Each line gives an open point and its reason.
   model result. That the draws are the first such ones from the seed is checked
   only by `python3 dv/model/repair_cases.py --search` (about four minutes on
   four cores), which CI does not run.
-- CI meets the half hour on eight cores only (26 min 49 s). It needs about
-  12,600 s of CPU, because a fresh clone compiles every simulation model and
-  each mutant rebuilds one, so on a machine with two cores it would take
-  about an hour and three quarters.
+- CI meets the half hour on eight cores only (26 min 49 s, measured with the
+  testbench processes still at -O1). It needed about 12,600 s of CPU, because a
+  fresh clone compiles every simulation model and each mutant rebuilds one, so
+  on a machine with two cores it would take about an hour and three quarters.
+  With the processes at -O0 a cold build of the six `tb_top` models alone
+  needs 1,726 s of CPU instead of about 3,900 s. CI has not been run again
+  since.
+- The testbench processes compiled at -O0 slow the tests down, because every
+  wait resumes the coroutine through unoptimized library code. Run alone on a
+  machine at a load of about 15, `repair_dr13` went from 37 s to 64 s of
+  CPU and `reg_walk_tap` from 139 s to 188 s, both well inside their
+  time-outs of 900 s and 1,200 s.
 - Mutants m011, m023 and m031 survive every test because they are equivalent.
   `make mutants` proves each with `scripts/prove_equivalent.py`, a k-induction
   over a miter of the original and the mutated module from one common state
