@@ -9,9 +9,13 @@ TB_PROCESS_SOURCES := $(shell grep -l '___eval_initial__' $(VM_CLASSES_FAST:%=%.
 	| xargs -r grep -L -E '^void [A-Za-z0-9_]+___(act|nba|ico)_')
 TB_PROCESS_OBJECTS := $(TB_PROCESS_SOURCES:.cpp=.o)
 
+# Stop when no file matches, because a Verilator that names its functions otherwise would
+# silently bring back the long optimized compile
+ifeq ($(TB_PROCESS_OBJECTS),)
+$(error tb_objects.mk: no generated file holds only testbench processes, check the function names)
+endif
+
 # Keep the overrides private, so that the shared header the objects need is built with its own flags
-ifneq ($(TB_PROCESS_OBJECTS),)
 $(TB_PROCESS_OBJECTS): private override OPT_FAST = $(OPT_SLOW)
 $(TB_PROCESS_OBJECTS): private override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)
 $(TB_PROCESS_OBJECTS): $(VK_PCH_H).slow.gch
-endif
