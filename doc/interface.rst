@@ -8,7 +8,8 @@ shape each. Every cluster has its own March controller, its own broadcast spine
 and collars, and its own IEEE 1500 wrapper. Software reaches the block through
 APB4 or through the register-access data register of any wrapper, and a tester
 reaches it through the IEEE 1149.1 TAP or through each cluster's wrapper serial
-port (WSP).
+port (WSP). A Full build can also test idle memories while the chip runs, leaving
+their contents unchanged (`In-field test`_).
 
 The ports and registers below are those of the Full variant (top module
 ``wm_mbist_full``). The Lean variant (``wm_mbist_lean``) differs from it as given
@@ -53,6 +54,10 @@ module. Cluster ``c`` occupies field ``c`` of each vector.
      - 32 x 64
      - expected signature of each memory, field ``k`` (bits ``32k+31:32k``)
        for global memory ``k``, used only by R32 memories, default 0
+   * - ``INFIELD``
+     - integer
+     - 1 builds the in-field test (`In-field test`_), 0 leaves it out, default
+       0. Full only
 
 Memories carry a global index in cluster order, with cluster 0's memories first
 in their order inside the cluster. The global index is 6 bits wide and is the
@@ -77,7 +82,8 @@ inputs are ignored.
      - 0: S72 x 1, 1: T128 x 1, 2: S32 x 1, 3: R32 x 1
      - 2, 4, 1 and 3 stages
 
-The default build holds no ROM. The ROM of the reduced build is global memory 3,
+The default build holds no ROM and no in-field test. The reduced build of the
+Full variant sets ``INFIELD`` to 1. The ROM of the reduced build is global memory 3,
 and the build's parameter files set field 3 of ``ROM_SIGNATURE`` to the signature
 of the testbench's ROM image. For your own ROM you compute the field from the
 ROM's contents (`ROM collar and signature`_).
@@ -443,6 +449,33 @@ assertion included. The macro can take the bit address at any time while
 While ``rst_n`` is asserted with ``clk`` running it becomes 0 within three
 ``clk`` edges.
 
+In-field handshake ports
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - reset value
+     - description
+   * - ``ift_req``
+     - out
+     - NIFT
+     - 0
+     - request for memory ``m`` in bit ``m`` (global index)
+   * - ``ift_gnt``
+     - in
+     - NIFT
+     - 
+     - grant of memory ``m`` in bit ``m``
+
+Both are in the ``clk`` domain. NIFT is NM when ``INFIELD`` is 1 and 1
+otherwise. A build without in-field test keeps one bit of each, drives
+``ift_req`` at 0 and ignores ``ift_gnt``. The handshake is given in
+`Handshake`_.
+
 Per-memory port groups
 ----------------------
 
@@ -632,8 +665,9 @@ Collar isolation
 A memory is isolated while its collar is enabled for a run (see `Spine op word`_),
 while its cluster is held by its wrapper (WS_SAFE, WS_CLAMP or WS_INTEST in
 effect, and on S72 one more cycle after WS_INTEST, see `INTEST register (S72
-clusters)`_), or while fuse programming or a REPAIR_SEL read accesses its repair
-segment. The power-on load isolates no memory (`Power-on repair and
+clusters)`_), while fuse programming or a REPAIR_SEL read accesses its repair
+segment, or while the in-field sequencer keeps it isolated after a lost test
+(`Ending early`_). The power-on load isolates no memory (`Power-on repair and
 func_rst_n`_). ``test_active`` is high exactly while the memory is isolated.
 
 Isolation starts in two steps. At the ``clk`` edge at which ``test_active``
@@ -1046,7 +1080,7 @@ Global registers
      - RO
      - build
      - [2:0] NUM_CLUSTERS, [10:4] number of memories, [16] FULL (1 in Full,
-       0 in Lean), [25:18] shape code of each cluster, cluster ``c`` in
+       0 in Lean), [17] INFIELD (1 with in-field test), [25:18] shape code of each cluster, cluster ``c`` in
        ``[19+2c:18+2c]`` (0 for an absent cluster)
    * - 0x008
      - RUN_CTRL
@@ -1069,7 +1103,7 @@ Global registers
      - W1C
      - 0
      - [3:0] DONE per controller, [4] FAIL, [5] UNREPAIRABLE, [6] OVERFLOW,
-       [7] FUSE_DONE, [8] FUSE_ERR, [9] ABORT
+       [7] FUSE_DONE, [8] FUSE_ERR, [9] ABORT, [10] IFT_FAIL, [11] IFT_OTHER
    * - 0x018
      - IRQ_ENABLE
      - RW
@@ -1131,11 +1165,53 @@ Global registers
      - RW, S
      - 0
      - [19:0] program store element ``n``
+   * - 0x0E0
+     - IFT_CTRL
+     - RW
+     - 0
+     - [0] ENABLE, [1] KICK (reads 0), [2] LOSS_ACK (reads 0)
+   * - 0x0E4
+     - IFT_PERIOD
+     - RW
+     - 0
+     - [15:0] PERIOD, tick period in units of 16,384 cycles
+   * - 0x0E8
+     - IFT_WAIT
+     - RW
+     - 0x1000
+     - [19:0] WAIT, grant wait in cycles
+   * - 0x0EC
+     - IFT_ELIG0
+     - RW
+     - 0
+     - in-field eligible mask of memories 0 to 31
+   * - 0x0F0
+     - IFT_ELIG1
+     - RW
+     - 0
+     - in-field eligible mask of memories 32 to 63
+   * - 0x0F4
+     - IFT_FAIL0
+     - W1C
+     - 0
+     - in-field fail bits of memories 0 to 31
+   * - 0x0F8
+     - IFT_FAIL1
+     - W1C
+     - 0
+     - in-field fail bits of memories 32 to 63
+   * - 0x0FC
+     - IFT_STATUS
+     - RO
+     - 0
+     - [0] BUSY, [1] LOST, [6:4] OUTCOME, [13:8] MEMORY, [31:16] COUNT
 
 Protection P refuses a write while any controller is busy. Protection S refuses
 a write while any busy controller runs a program from the store. Protection F
 refuses a write while any controller is busy, while STATUS.FUSE_BUSY is set,
-while a REPAIR_SEL read is in progress, and before STATUS.REPAIR_READY.
+while a REPAIR_SEL read is in progress, before STATUS.REPAIR_READY, and while
+IFT_STATUS.BUSY is set. The in-field registers at 0x0E0 to 0x0FC exist only in
+a build with in-field test and are described in `In-field registers`_.
 
 A REPAIR_SEL write with GO set reads the repair segment of memory MEMORY into
 REPAIR_DATA0 and REPAIR_DATA1, each spare in a 16-bit field: [8:0] ADDRESS, [12]
@@ -1508,7 +1584,11 @@ the logical address and the class values X and Y.
      - SIGCHECK, every enabled ROM collar returns its signature check, SRAM
        collars ignore it
      - 
-   * - 4 to 7
+   * - 4
+     - TRANSPARENT, the collar joins the batch in transparent mode and is
+       isolated (`Transparent mode`_). Only in-field batches send it
+     - collar index
+   * - 5 to 7
      - reserved, no effect
      - 
 
@@ -1545,7 +1625,8 @@ returns ``L + 3`` cycles after issue, and the controller names it from a copy of
 its counters that runs ``L + 3`` cycles behind issue. A ROM collar's read takes
 the same path without a compare (`ROM collar and signature`_), and a SIGCHECK
 issued in cycle ``t`` returns its result in the slot of a read issued in cycle
-``t``.
+``t``. In a build with in-field test the second return line of an SRAM collar
+has the same delay as its fail line (`Transparent mode`_).
 
 ROM collar and signature
 ------------------------
@@ -1654,6 +1735,8 @@ A start is refused, with RUN_ERR set and PSLVERR (or ERROR), when:
        than 0
    * - 5
      - a selected memory's cluster is held by its wrapper
+   * - 6
+     - an in-field test is in progress (IFT_STATUS.BUSY)
 
 When several causes hold at once, RUN_ERR takes the lowest of their codes. A
 refused start changes nothing else. An accepted start clears RUN_ERR,
@@ -1799,7 +1882,9 @@ set when controller ``c`` finishes its list, FAIL when any memory's result
 becomes FAIL, OVERFLOW when a FIFO entry is dropped and ABORT as above.
 UNREPAIRABLE is set when a memory's result becomes UNREPAIRABLE, FUSE_DONE
 when fuse programming ends without error, and FUSE_ERR when programming stops on
-an error or a decode finds an impossible record.
+an error or a decode finds an impossible record. IFT_FAIL is set when an
+in-field test ends FAIL, and IFT_OTHER when one ends with any outcome but PASS
+or FAIL (`Outcomes`_). An in-field test sets no other bit.
 
 Resets, errors and collisions
 =============================
@@ -1817,7 +1902,8 @@ Each reset alone
      - TAP in Test-Logic-Reset, every wrapper reset. A pending register access
        is dropped on the ``tck`` side.
      - a run goes on. The core completes the access it has already seen, at most
-       once, then waits for the request to fall. A wrapper hold ends.
+       once, then waits for the request to fall. A wrapper hold ends. An
+       in-field test goes on, and a lost test still waits for LOSS_ACK.
    * - ``wsp_wrstn[c]``
      - wrapper ``c`` reset, as above
      - as for ``trst_n``, for cluster ``c`` only
@@ -1825,7 +1911,8 @@ Each reset alone
      - a pending access ends with ERROR. Updates are answered with ERROR until
        the core is out of reset. Shifting goes on.
      - everything reset, runs lost, ``pready`` low, ``func_rst_n`` low, every
-       memory out of isolation
+       memory out of isolation. ``ift_req`` falls, which does not mean restored
+       (`Handshake`_)
 
 No port accepts a transfer while the logic behind it is in reset. APB waits with
 ``pready`` low. WDR_REG answers with ERROR. The TAP and the wrappers do nothing
@@ -1871,6 +1958,17 @@ Requests that meet
      - the REPAIR_SEL write is refused
    * - abort or wrapper hold during a chain access of the repair phase
      - the access completes, then the segment is restored
+   * - run start, FUSE_CTRL or REPAIR_SEL write during an in-field test
+     - refused, a start with RUN_ERR 6
+   * - in-field tick or kick and an accepted run start, FUSE_CTRL or
+       REPAIR_SEL write in one cycle
+     - the write wins, the tick stays pending
+   * - in-field tick during a run, repair phase, fuse programming, REPAIR_SEL
+       read, power-on load or wrapper hold
+     - held back until they end
+   * - functional request to a memory between the rise of its grant and the
+       fall of its request
+     - a system error. Dropped by the collar once the memory is isolated
 
 Error table
 -----------
@@ -1887,7 +1985,7 @@ Error table
    * - register request while the core is in reset, or core reset during a
        request
      - ERROR, no late or repeated access
-   * - start refused (RUN_ERR 1 to 5)
+   * - start refused (RUN_ERR 1 to 6)
      - PSLVERR or ERROR, nothing started
    * - SAFE, CLAMP or INTEST while a run is active on the cluster
      - controller aborted, WRAPPER_ABORT set
@@ -1918,6 +2016,22 @@ Error table
      - skipped, BAD_INDEX and FUSE_ERR set, decoding goes on
    * - ``rst_n`` during fuse programming, also in mid-pulse
      - at most one torn record, skipped by later decodes
+   * - in-field signature or ROM check mismatch
+     - outcome FAIL, IFT_FAIL bit and interrupt, no FIFO entry, RESULT
+       unchanged
+   * - no grant within the grant wait
+     - request withdrawn, outcome NOT_GRANTED
+   * - in-field memory weight above the budget
+     - outcome NOT_RUN, no request
+   * - grant falls during an in-field test, or abort
+     - test ends early with original contents (`Ending early`_), outcome
+       PREEMPTED or ABORTED
+   * - wrapper hold during the test pass of an in-field test
+     - outcome LOST, memory kept isolated and request high until LOSS_ACK
+   * - wrapper hold elsewhere in an in-field test
+     - outcome ABORTED, memory released with original contents
+   * - ``rst_n`` during an in-field test
+     - ``ift_req`` falls with ``func_rst_n`` low, contents undefined
 
 Power-on repair and func_rst_n
 ==============================
@@ -2368,14 +2482,438 @@ The reset clears every segment, PENDING bits included, and the power-on load
 rebuilds the segments from the committed records alone, so the spares of a torn
 record are lost until a later run with repair finds them again.
 
+In-field test
+=============
+
+A build with ``INFIELD`` set to 1 tests its memories while the chip runs. The
+in-field sequencer in the core borrows one idle memory at a time from the system
+through the handshake on ``ift_req`` and ``ift_gnt`` (`In-field handshake
+ports`_), tests it on the memory's own controller with fixed settings, and
+hands it back. An SRAM is tested by transparent March C- with signature
+prediction and holds exactly its original words afterwards. A ROM is tested by
+ROM read and its signature check. Software sets the period and the eligible
+memories, and learns of a failing memory from its sticky fail bit and an
+interrupt.
+
+The in-field test keeps its results apart from those of the other runs. It
+writes no diagnosis FIFO entry, counts no failing cycle, and leaves the RESULT
+registers, STATUS, RUN_ERR, DIAG_STATUS, READOUT_DATA, REPAIR_STATUS and
+IRQ_STATUS bits 9 to 0 as they were, so the results of the last boot or
+manufacturing run stay readable. CTRL_STATUS shows the in-field batch like any
+other batch of its controller. A memory that fails in the field is not repaired
+there. You repair it at the next boot-time run with CFG.REPAIR.
+
+Handshake
+---------
+
+Memory ``m`` (global index) has its own ``ift_req[m]`` and ``ift_gnt[m]``. The
+block samples ``ift_gnt[m]`` at every rising edge of ``clk``, and "sampled high"
+below means the value of the grant at such an edge. A test takes four phases:
+
+#. The block raises ``ift_req[m]`` at an edge at which it samples
+   ``ift_gnt[m]`` low.
+#. Once the system has stopped accessing memory ``m``, it raises
+   ``ift_gnt[m]``. The first edge after the rise of the request at which the
+   block samples the grant high is the grant edge ``G``.
+#. The block isolates the memory, tests it and restores it. ``test_active[m]``
+   rises after ``G`` and falls at least one edge before the request falls.
+#. The block drops ``ift_req[m]``. The fall hands the memory back with every
+   word as it was when the grant rose. The system then drops ``ift_gnt[m]``
+   and may access the memory again.
+
+From the edge at which the system raises ``ift_gnt[m]`` while the request is
+high until the edge at which ``ift_req[m]`` falls, memory ``m`` must stay idle,
+whatever the grant does in between. The collar drops functional requests only
+while ``test_active[m]`` is high, so a request between the rise of the grant
+and the isolation would reach the macro. It is a system error, and the
+testbench's checker flags every functional request in that window.
+
+The grant wait ``WAIT`` (IFT_WAIT, 0 acts as 1) bounds the wait for the grant
+in cycles. If the request rises at edge ``R``, the block takes a grant sampled
+high at any of the edges ``R + 1`` to ``R + WAIT``. If it samples the grant low
+at all of them, ``ift_req[m]`` falls at edge ``R + WAIT`` and the test ends
+NOT_GRANTED, so a request that is not granted stays high for exactly ``WAIT``
+cycles. The sequencer then waits for the next tick.
+
+.. list-table:: Ordering rules
+   :header-rows: 1
+
+   * - case
+     - block
+   * - grant high when the request is due (grant before request)
+     - The request is held back, and it rises at the first edge at which the
+       block samples the grant low. A grant that was high before the request
+       is never taken as a grant. If the grant is still high at the edge
+       ``P + WAIT``, ``P`` being the edge at which the memory was picked
+       (`Ticks and memory choice`_), the test ends NOT_GRANTED without a
+       request.
+   * - grant rises while the request is low, also at the edge at which the
+       request falls
+     - ignored. You must drop it before the block can request that memory
+       again.
+   * - grant falls after ``G`` while the request is high (preemption), also
+       one cycle after ``G``
+     - The test ends early (`Ending early`_). The memory stays idle until
+       ``ift_req[m]`` falls.
+   * - grant rises again after a preemption, before the request falls
+     - ignored, the test still ends early
+   * - ``rst_n`` asserted with the request high
+     - ``ift_req`` is reset asynchronously and falls with ``func_rst_n``. This
+       fall does not mean that the memory was restored. A memory that was in
+       the test pass holds some inverted words.
+
+Ticks and memory choice
+-----------------------
+
+While IFT_CTRL.ENABLE is set and IFT_PERIOD is not 0, the period timer makes a
+tick every ``PERIOD * 16384`` cycles. The timer restarts at the edge at which
+ENABLE is set and at every write of IFT_PERIOD, and the first tick comes
+``PERIOD * 16384`` cycles after that edge. A write of IFT_CTRL with KICK set
+asks for one test at once, and has an effect only while ENABLE is set (set by
+the same write included). A tick or a kick makes a test request pending. At
+most one is pending, and a tick or kick that finds one pending is merged into
+it. Clearing ENABLE drops a pending request and stops the timer, and a test in
+progress runs to its end.
+
+A pending request is taken at the next edge unless something holds it back. It
+is held back while any of these is in progress: a run with its repair phases (STATUS.BUSY not 0,
+or a start accepted in the cycle before), fuse programming, a REPAIR_SEL read,
+the power-on load (STATUS.REPAIR_READY low), a wrapper hold on any cluster, or
+an in-field test (IFT_STATUS.BUSY). Run starts, FUSE_CTRL and REPAIR_SEL writes
+and pending requests are arbitrated in one place, in the register access cycle.
+A start or a FUSE_CTRL or REPAIR_SEL write that is accepted in the cycle in
+which a request could be taken wins, and the request stays pending. So a
+controller or a repair chain never has two owners.
+
+IFT_STATUS.BUSY rises at the edge ``T`` at which the request is taken. The
+sequencer then looks for the next memory whose IFT_ELIG bit is set, examining
+one memory per cycle. It starts at the memory after IFT_STATUS.MEMORY, wraps
+from the last memory of the build to memory 0, and examines IFT_STATUS.MEMORY
+itself last. Before the first test after ``rst_n`` (IFT_STATUS.OUTCOME 0) it
+starts at memory 0. The memory found after skipping ``j`` others is picked at
+edge ``P = T + 1 + j``, where IFT_STATUS.MEMORY takes its index and
+IFT_STATUS.OUTCOME reads 0 until the test ends. If no memory is eligible, BUSY
+falls at edge ``T + NM`` and nothing else changes.
+
+The test is a batch of the picked memory alone on its controller. No run can
+be active during an in-field test, so the memory is admitted when its weight
+alone is at most BUDGET. A memory whose weight exceeds BUDGET ends NOT_RUN at
+edge ``P`` without a request. Otherwise the request rises at edge ``P + 1``
+when the block samples the grant low there. The plan of record admitted the
+memory through the scheduler. The sequencer checks the weight itself, which
+gives the same admission and leaves the scheduler and the RESULT registers out
+of the in-field test.
+
+Transparent mode
+----------------
+
+In a build with ``INFIELD`` at 1, every SRAM collar has a second return line
+beside its fail line, with the same delay, so both reach the controller's
+return register ``L + 3`` cycles after the op was issued (`Collar
+latencies`_). The spine command TRANSPARENT (command 4, `Spine op word`_) makes
+the named collar join the batch in transparent mode, isolated as by ENABLE.
+RELEASE_ALL ends the mode. In transparent mode a collar changes two things.
+
+* A READ returns two bits of the word that the macro returned, in the read's
+  slot: the parity (XOR) of the whole raw word on the fail line, and bit 0 of
+  the raw word on the second line. The raw word is the 72-bit codeword on S72,
+  read past the decoder, so the contents need not be valid codewords. There the
+  parity can be taken as the XOR of the decoder's syndrome bits, which equals
+  the codeword's parity because every column of the code has odd weight.
+* A WRITE writes the complement of the macro's read data in the cycle in which
+  the write is on the macro port, which is the data of the read on the port one
+  cycle earlier. The S72 collar writes all 72 bits raw through the test
+  multiplexer, and the T128 collar sends the read port's data, inverted, to the
+  write port. The op's X and Y values are ignored.
+
+The expected word is unknown in an in-field test, so the collar compares
+nothing. Outside transparent mode the second line is 0. ROM collars have no
+second line and ignore TRANSPARENT. In a build with ``INFIELD`` at 0 the second
+line and every transparent function are absent, and command 4 has no effect.
+
+Transparent March C-
+--------------------
+
+An SRAM is tested by transparent March C- (TMC-), a fixed program of ten
+elements in two passes over the same element and address sequence. The
+prediction pass reads alone and leaves the memory unchanged. In the test pass
+each ``w~`` writes the complement of the word its read has just returned, so
+every word is inverted four times. The array holds its original words again
+after elements 6 and 8 and at the end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - element
+     - pass
+     - element word
+     - ops
+     - a read sees
+   * - 0
+     - prediction
+     - ``20'h04000``
+     - ⇑(r)
+     - original word
+   * - 1
+     - prediction
+     - ``20'h04000``
+     - ⇑(r)
+     - original word, bit 0 of its stream inverted
+   * - 2
+     - prediction
+     - ``20'h24000``
+     - ⇓(r)
+     - original word
+   * - 3
+     - prediction
+     - ``20'h24000``
+     - ⇓(r)
+     - original word, bit 0 of its stream inverted
+   * - 4
+     - prediction
+     - ``20'h04000``
+     - ⇑(r)
+     - original word
+   * - 5
+     - test
+     - ``20'h0800C``
+     - ⇑(r, w~)
+     - original word
+   * - 6
+     - test
+     - ``20'h0800C``
+     - ⇑(r, w~)
+     - inverted word
+   * - 7
+     - test
+     - ``20'h2800C``
+     - ⇓(r, w~)
+     - original word
+   * - 8
+     - test
+     - ``20'h2800C``
+     - ⇓(r, w~)
+     - inverted word
+   * - 9
+     - test
+     - ``20'h44000``
+     - ⇑(r)
+     - original word
+
+The element words use the microcode of `Microcode and algorithms`_, where
+``w~`` is a WRITE with INVERT set. The run uses fast-row order and no pause,
+with 14 ops per address over 10 elements. It takes none of the controller's
+registers (CFG, PAUSE, DIAG_START, STOP_AT). TMC- has no CFG.ALGO value, so a
+start by software or over a wrapper cannot select it. Element indices in this
+part count from 0 as in the diagnosis FIFO, so the test pass's elements 1 to 5
+of the plan of record are elements 5 to 9 here.
+
+Signatures
+----------
+
+The sequencer has two 32-bit signature registers, the predicted signature and
+the actual one, both cleared at the launch. Each takes the two bits of a read
+as two serial steps, the parity first and then bit 0. One step with input bit
+``b`` uses the polynomial ``x^32 + x^22 + x^2 + x + 1`` of the ROM MISR in
+internal-XOR form:
+
+``sig <= {sig[30:0], 1'b0} ^ (sig[31] ? 32'h0040_0007 : 32'h0) ^ {31'b0, b}``
+
+The predicted signature takes every read of the prediction pass, with bit 0
+inverted for the reads of elements 1 and 3. Those are the reads whose partners
+in the test pass (elements 6 and 8) read the inverted word. Every word width is
+even, so the inversion leaves the parity unchanged. The actual signature takes
+every read of the test pass as returned. A test that runs to its end passes
+when the two signatures are equal and fails otherwise. A fault that changes one
+bit of a read changes its parity, and a fault that inverts a whole word changes
+bit 0.
+
+A fault-free memory therefore gives the same stream in both passes, read by
+read. The reference model computes both signatures from the memory's contents
+and its faults.
+
+ROM in-field test
+-----------------
+
+A ROM is tested by ROM read (`ROM runs`_) with the ENABLE command and the
+SIGCHECK after the last read, and without a prediction pass. It passes when the
+check matches ``ROM_SIGNATURE`` and fails otherwise. The check writes no FIFO
+entry.
+
+Outcomes
+--------
+
+Every test that picks a memory ends with one outcome in IFT_STATUS.OUTCOME, and
+IFT_STATUS.MEMORY names the memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - outcome
+     - meaning
+     - interrupt
+   * - 0
+     - NONE
+     - no test has ended since ``rst_n``, or a test is in progress
+     - 
+   * - 1
+     - PASS
+     - the test ran to its end and the signatures (or the ROM check) matched
+     - 
+   * - 2
+     - FAIL
+     - the test ran to its end and the signatures (or the ROM check)
+       differed. IFT_FAIL bit ``m`` is set.
+     - IFT_FAIL
+   * - 3
+     - NOT_GRANTED
+     - no grant within the grant wait
+     - IFT_OTHER
+   * - 4
+     - PREEMPTED
+     - the grant fell before the test ended
+     - IFT_OTHER
+   * - 5
+     - ABORTED
+     - an abort, or a wrapper hold outside the window of LOST, ended the test
+     - IFT_OTHER
+   * - 6
+     - LOST
+     - a wrapper hold ended the test while words may be inverted
+     - IFT_OTHER
+   * - 7
+     - NOT_RUN
+     - the memory's weight exceeds BUDGET
+     - IFT_OTHER
+
+A test ends at the edge at which its request falls, or when it raised none, at
+the edge at which it ended NOT_RUN or NOT_GRANTED. The outcome, the fail bit,
+COUNT and the interrupt are recorded at that edge, and BUSY falls there. A LOST
+test is recorded at the edge at which its controller ends the batch, and BUSY
+falls only after LOSS_ACK. A test that ends early checks nothing, and its
+outcome says why it ended.
+
+Ending early
+------------
+
+A preemption is a grant sampled low at an edge ``Q`` after ``G`` while the
+request is high. An abort is a write of RUN_CTRL with ABORT_ALL, or with ABORT
+of the controller of the memory under test, performed while IFT_STATUS.BUSY is
+set and LOST is clear. An abort before ``G`` ends the test ABORTED at once, and
+a raised request falls one edge after the edge at which the write is performed.
+A preemption or an abort after ``G`` sends a stop to the controller, which
+stops as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - the controller sees the stop
+     - the test
+   * - during setup, the prediction pass, or before the first op of element 5
+     - ends at the next op
+   * - from the first op of element 5 to the end of element 8
+     - runs on unchecked to the end of element 6 or 8, whichever comes first,
+       where the words are original, and then ends
+   * - in element 9, or on a ROM
+     - ends at the next op
+   * - after the last op of the test was issued
+     - runs to its end, and the outcome is PASS or FAIL
+
+"Ends at the next op" means that the controller issues no read or write from the
+cycle in which it sees the stop, drains the spine and sends RELEASE_ALL. The
+words of the memory are then its original ones. ``ift_req[m]`` falls at most
+``4W + 32`` cycles after ``Q`` on an SRAM of ``W`` words and at most 32 cycles
+after ``Q`` on a ROM, counted from the edge ``Q``, or from the edge at which
+the abort write is performed, to the edge at which the request falls. The outcome is PREEMPTED or ABORTED as the
+stop's first cause was. A stop after the test's last op leaves the outcome PASS
+or FAIL.
+
+A wrapper hold (WS_SAFE, WS_CLAMP or WS_INTEST) on the memory's cluster stops
+the controller as for any batch (`Scheduler and run control`_) and drops the ops
+that have not reached the collar, which can leave words inverted in the test
+pass. The window of LOST runs from the cycle in which the first WRITE of
+element 5 is in the controller's issue register until ``L - 1`` cycles after the
+last WRITE of the test was there, and the controller sees the hold in the same
+cycle as the sequencer.
+
+* A hold seen in that window ends the test LOST. From the edge after the hold
+  is seen, the sequencer keeps the memory isolated on its own
+  (keep-isolated), so ``test_active[m]`` stays high after RELEASE_ALL and after
+  the hold ends, and ``ift_req[m]`` stays high. IFT_STATUS.LOST and BUSY stay
+  set. You acknowledge the loss by writing IFT_CTRL.LOSS_ACK. The keep-isolated
+  signal falls at the edge after that write, ``test_active[m]`` one edge later
+  unless the wrapper still holds the cluster, and ``ift_req[m]`` one edge after
+  that. BUSY and LOST then fall. The words of the memory are undefined, and you
+  must rewrite them before you use them.
+* A hold seen before the window, after it, or during a ROM test ends the test
+  ABORTED, and the request falls as after any early end. The memory's words are
+  original. If the hold still lasts, ``test_active[m]`` stays high because of
+  it, so the request can fall while the memory is held.
+* A hold on the memory's cluster that the sequencer sees after the pick and
+  before ``G`` ends the test ABORTED at once, and a raised request falls at the
+  next edge.
+
+LOSS_ACK has no effect when LOST is clear. A preemption, an abort or a grant
+change while LOST is set is ignored. ``rst_n`` ends every in-field test at
+once, as given in the ordering rules. The plan of record let a loss end at
+once with the request's fall, which would hand back a partly inverted memory
+as intact.
+
+In-field test time
+------------------
+
+An SRAM test has ``k = 14`` ops per address over ``E = 10`` elements, so it
+ends within ``14W + 8*11`` cycles, and a ROM test within ``2W + 8*3`` cycles,
+as measured for the other runs (`Test time`_): from the controller's first read
+to the edge at which the controller ends the batch, the drain and RELEASE_ALL
+included. The handshake, the search and the setup commands come before that
+window. Every read of the prediction pass follows the one before it without an
+idle cycle, and both bits of a read return in its own slot.
+
+In-field registers
+------------------
+
+The in-field registers sit at offsets 0x0E0 to 0x0FC (`Global registers`_). None
+is protected, and a write takes effect at once except as stated here.
+
+* IFT_CTRL. ENABLE starts and stops the in-field test (`Ticks and memory
+  choice`_). KICK and LOSS_ACK act when written as 1 and read 0.
+* IFT_PERIOD. PERIOD is in units of 16,384 cycles (36.4 us at 450 MHz). 0 stops
+  the ticks, so only kicks start tests.
+* IFT_WAIT. WAIT is the grant wait in cycles. A write takes effect at the next
+  pick.
+* IFT_ELIG0 and IFT_ELIG1. Bit ``m`` makes memory ``m`` eligible. Bits of
+  memories that the build does not have read 0 and ignore writes.
+* IFT_FAIL0 and IFT_FAIL1. Bit ``m`` is set when a test of memory ``m`` ends
+  FAIL and stays set until you write 1 to it. A set and a clear in one cycle
+  leave it set.
+* IFT_STATUS. BUSY is high from the take to the end of the test (`Outcomes`_).
+  LOST is high while a loss waits for LOSS_ACK. OUTCOME and MEMORY give the last test.
+  COUNT counts the tests that ended PASS or FAIL and wraps from 65535 to 0.
+
+While BUSY is set, a run start is refused with RUN_ERR 6, and FUSE_CTRL and
+REPAIR_SEL writes are refused (PSLVERR or ERROR). These writes do not set
+RUN_ERR, as the other refusals of FUSE_CTRL do not, although the plan of record
+gave the cause for fuse programming too. You read IFT_STATUS.BUSY instead.
+
+Builds without in-field test
+----------------------------
+
+In a build with ``INFIELD`` at 0, and in Lean, offsets 0x0E0 to 0x0FC answer as
+unmapped addresses, BUILD.INFIELD and IRQ_STATUS bits 10 and 11 read 0, RUN_ERR
+never takes 6, ``ift_req`` is 0 and ``ift_gnt`` is ignored. None of the
+in-field logic is built, so the area of the default builds is unchanged.
+
 Lean variant
 ============
 
 ``wm_mbist_lean`` is the variant for memories that are tested but not repaired.
 It has the TAP, one WSP per cluster, the controllers, scheduler, diagnosis and
 collars of the Full variant, ROM collars and ROM read included, and no APB, fail
-CAM, redundancy analysis, repair chain, fuse controller, repair ports or eFuse
-port. Its IDCODE is ``32'h1574_E001`` and BUILD.FULL reads 0. Software reaches
+CAM, redundancy analysis, repair chain, fuse controller, repair ports, eFuse
+port or in-field test (`Builds without in-field test`_). Its IDCODE is
+``32'h1574_E001`` and BUILD.FULL reads 0. Software reaches
 its registers through WDR_REG only. The registers FUSE_CTRL, FUSE_STATUS,
 REPAIR_SEL, REPAIR_DATA0, REPAIR_DATA1 and REPAIR_STATUS do not exist in Lean
 and answer as unmapped addresses, and CFG.REPAIR reads 0 and ignores writes.
@@ -2386,8 +2924,8 @@ therefore isolates its memories before the first functional access after the
 reset, and a run start before REPAIR_READY is refused with RUN_ERR 2. Full needs
 no such wait, because its ``func_rst_n`` and REPAIR_READY wait for the power-on
 load. STATUS.FUSE_BUSY reads 0, and IRQ_STATUS.UNREPAIRABLE, FUSE_DONE and
-FUSE_ERR are never set. Its ports are those of the Full top less the APB, eFuse
-and repair ports, so it keeps the R32 port group and the ``ROM_SIGNATURE``
+FUSE_ERR are never set. Its ports are those of the Full top less the APB, eFuse,
+repair and in-field handshake ports, so it keeps the R32 port group and the ``ROM_SIGNATURE``
 parameter.
 
 Lean is shipped in the two builds of the Full variant (`Build parameters`_). Its

@@ -31,6 +31,19 @@
 #define WM_REPAIR_DATA0_OFFSET  0x034u
 #define WM_REPAIR_DATA1_OFFSET  0x038u
 
+/*
+ * In-field test registers exist only when BUILD.INFIELD is set. Otherwise
+ * they answer as unmapped addresses.
+ */
+#define WM_IFT_CTRL_OFFSET      0x0E0u
+#define WM_IFT_PERIOD_OFFSET    0x0E4u
+#define WM_IFT_WAIT_OFFSET      0x0E8u
+#define WM_IFT_ELIG0_OFFSET     0x0ECu
+#define WM_IFT_ELIG1_OFFSET     0x0F0u
+#define WM_IFT_FAIL0_OFFSET     0x0F4u
+#define WM_IFT_FAIL1_OFFSET     0x0F8u
+#define WM_IFT_STATUS_OFFSET    0x0FCu
+
 #define WM_NUM_WEIGHT_REGS      8u
 #define WM_NUM_RESULT_REGS      8u
 #define WM_NUM_PROG_REGS        24u
@@ -84,6 +97,12 @@
 #define WM_REPAIR_SEL_RESET     0x00000000u
 #define WM_REPAIR_DATA_RESET    0x00000000u
 #define WM_REPAIR_STATUS_RESET  0x00000000u
+#define WM_IFT_CTRL_RESET       0x00000000u
+#define WM_IFT_PERIOD_RESET     0x00000000u
+#define WM_IFT_WAIT_RESET       0x00001000u
+#define WM_IFT_ELIG_RESET       0x00000000u
+#define WM_IFT_FAIL_RESET       0x00000000u
+#define WM_IFT_STATUS_RESET     0x00000000u
 
 /* BUILD fields */
 #define WM_BUILD_NUM_CLUSTERS_SHIFT 0u
@@ -91,6 +110,7 @@
 #define WM_BUILD_NUM_MEMS_SHIFT     4u
 #define WM_BUILD_NUM_MEMS_MASK      0x000007F0u
 #define WM_BUILD_FULL               0x00010000u
+#define WM_BUILD_INFIELD            0x00020000u
 #define WM_BUILD_SHAPES_SHIFT       18u
 #define WM_BUILD_SHAPES_MASK        0x03FC0000u
 #define WM_BUILD_SHAPE(build, c)    (((uint32_t)(build) >> (18u + 2u * (uint32_t)(c))) & 0x3u)
@@ -127,6 +147,7 @@
 #define WM_RUN_ERR_FUSE         3u
 #define WM_RUN_ERR_ALGO         4u
 #define WM_RUN_ERR_HELD         5u
+#define WM_RUN_ERR_INFIELD      6u
 
 /* IRQ_STATUS and IRQ_ENABLE fields */
 #define WM_IRQ_DONE_SHIFT       0u
@@ -138,7 +159,9 @@
 #define WM_IRQ_FUSE_DONE        0x00000080u
 #define WM_IRQ_FUSE_ERR         0x00000100u
 #define WM_IRQ_ABORT            0x00000200u
-#define WM_IRQ_MASK             0x000003FFu
+#define WM_IRQ_IFT_FAIL         0x00000400u
+#define WM_IRQ_IFT_OTHER        0x00000800u
+#define WM_IRQ_MASK             0x00000FFFu
 
 /* BUDGET field */
 #define WM_BUDGET_MASK          0x000003FFu
@@ -296,5 +319,39 @@
 #define WM_OUTCOME_VERIFY_FAIL  4u
 #define WM_OUTCOME_NOT_REPRODUCED 5u
 #define WM_OUTCOME_ABORTED      6u
+
+/* IFT_CTRL fields */
+#define WM_IFT_CTRL_ENABLE      0x00000001u
+#define WM_IFT_CTRL_KICK        0x00000002u
+#define WM_IFT_CTRL_LOSS_ACK    0x00000004u
+
+/* IFT_PERIOD and IFT_WAIT fields */
+#define WM_IFT_PERIOD_MASK      0x0000FFFFu
+#define WM_IFT_PERIOD_UNIT      16384u /* cycles per PERIOD step */
+#define WM_IFT_WAIT_MASK        0x000FFFFFu
+
+/* IFT_ELIG and IFT_FAIL bit of memory m */
+#define WM_IFT_MASK_REG(m)      ((uint32_t)(m) / 32u)
+#define WM_IFT_MASK_BIT(m)      (1u << ((uint32_t)(m) % 32u))
+
+/* IFT_STATUS fields */
+#define WM_IFT_STAT_BUSY        0x00000001u
+#define WM_IFT_STAT_LOST        0x00000002u
+#define WM_IFT_STAT_OUTCOME_SHIFT 4u
+#define WM_IFT_STAT_OUTCOME_MASK 0x00000070u
+#define WM_IFT_STAT_MEMORY_SHIFT 8u
+#define WM_IFT_STAT_MEMORY_MASK 0x00003F00u
+#define WM_IFT_STAT_COUNT_SHIFT 16u
+#define WM_IFT_STAT_COUNT_MASK  0xFFFF0000u
+
+/* IFT_STATUS.OUTCOME values */
+#define WM_IFT_NONE             0u
+#define WM_IFT_PASS             1u
+#define WM_IFT_FAIL             2u
+#define WM_IFT_NOT_GRANTED      3u
+#define WM_IFT_PREEMPTED        4u
+#define WM_IFT_ABORTED          5u
+#define WM_IFT_LOST             6u
+#define WM_IFT_NOT_RUN          7u
 
 #endif /* WM_MBIST_REGS_H */

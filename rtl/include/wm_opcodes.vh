@@ -129,6 +129,7 @@ localparam [RUN_ERR_W-1:0] RUN_ERR_NOT_READY = 3'd2;
 localparam [RUN_ERR_W-1:0] RUN_ERR_FUSE = 3'd3;
 localparam [RUN_ERR_W-1:0] RUN_ERR_ALGO = 3'd4;
 localparam [RUN_ERR_W-1:0] RUN_ERR_HELD = 3'd5;
+localparam [RUN_ERR_W-1:0] RUN_ERR_INFIELD = 3'd6;
 
 // Power weights
 localparam integer WEIGHT_W = 4;

@@ -23,6 +23,14 @@ localparam [9:0] REG_REPAIR_DATA1 = 10'h00E;
 localparam [9:0] REG_WEIGHT0 = 10'h010;
 localparam [9:0] REG_RESULT0 = 10'h018;
 localparam [9:0] REG_PROG0 = 10'h020;
+localparam [9:0] REG_IFT_CTRL = 10'h038;
+localparam [9:0] REG_IFT_PERIOD = 10'h039;
+localparam [9:0] REG_IFT_WAIT = 10'h03A;
+localparam [9:0] REG_IFT_ELIG0 = 10'h03B;
+localparam [9:0] REG_IFT_ELIG1 = 10'h03C;
+localparam [9:0] REG_IFT_FAIL0 = 10'h03D;
+localparam [9:0] REG_IFT_FAIL1 = 10'h03E;
+localparam [9:0] REG_IFT_STATUS = 10'h03F;
 localparam [9:0] REG_CTRL0 = 10'h040;
 localparam integer REG_CTRL_STRIDE = 16;
 localparam integer NUM_WEIGHT_REGS = 8;
@@ -63,7 +71,7 @@ localparam integer STATUS_FUSE_BUSY_BIT = 9;
 localparam integer STATUS_ABORTED_BIT = 10;
 
 // IRQ_STATUS fields
-localparam integer IRQ_W = 10;
+localparam integer IRQ_W = 12;
 localparam integer IRQ_DONE_LSB = 0;
 localparam integer IRQ_FAIL_BIT = 4;
 localparam integer IRQ_UNREPAIRABLE_BIT = 5;
@@ -71,6 +79,8 @@ localparam integer IRQ_OVERFLOW_BIT = 6;
 localparam integer IRQ_FUSE_DONE_BIT = 7;
 localparam integer IRQ_FUSE_ERR_BIT = 8;
 localparam integer IRQ_ABORT_BIT = 9;
+localparam integer IRQ_IFT_FAIL_BIT = 10;
+localparam integer IRQ_IFT_OTHER_BIT = 11;
 
 // CFG fields
 localparam integer CFG_ALGO_LSB = 0;
@@ -87,6 +97,7 @@ localparam integer CFG_W = 17;
 localparam integer BUILD_CLUSTERS_LSB = 0;
 localparam integer BUILD_MEMS_LSB = 4;
 localparam integer BUILD_FULL_BIT = 16;
+localparam integer BUILD_INFIELD_BIT = 17;
 localparam integer BUILD_SHAPES_LSB = 18;
 localparam integer BUILD_SHAPE_W = 2;
 
@@ -140,6 +151,20 @@ localparam integer ROUT_WINDOW_LSB = 4;
 localparam integer ROUT_WINDOW_W = 2;
 localparam integer ROUT_W = 6;
 localparam integer ROUT_GO_BIT = 8;
+
+// In-field register fields
+localparam integer IFT_CTRL_ENABLE_BIT = 0;
+localparam integer IFT_CTRL_KICK_BIT = 1;
+localparam integer IFT_CTRL_LOSS_ACK_BIT = 2;
+localparam integer IFT_PERIOD_W = 16;
+localparam integer IFT_WAIT_W = 20;
+localparam [19:0] IFT_WAIT_RESET = 20'h0_1000;
+localparam integer IFT_STAT_BUSY_BIT = 0;
+localparam integer IFT_STAT_LOST_BIT = 1;
+localparam integer IFT_STAT_OUTCOME_LSB = 4;
+localparam integer IFT_STAT_MEMORY_LSB = 8;
+localparam integer IFT_STAT_COUNT_LSB = 16;
+localparam integer IFT_COUNT_W = 16;
 
 // CTRL_STATUS fields
 localparam integer CSTAT_STATE_LSB = 0;
