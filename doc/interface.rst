@@ -2499,8 +2499,9 @@ The in-field test keeps its results apart from those of the other runs. It
 writes no diagnosis FIFO entry, counts no failing cycle, and leaves the RESULT
 registers, STATUS, RUN_ERR, DIAG_STATUS, READOUT_DATA, REPAIR_STATUS and
 IRQ_STATUS bits 9 to 0 as they were, so the results of the last boot or
-manufacturing run stay readable. CTRL_STATUS shows the in-field batch like any
-other batch of its controller. A memory that fails in the field is not repaired
+manufacturing run stay readable. CTRL_STATUS.STATE and ELEMENT show the in-field
+batch, and CTRL_STATUS.BUSY and STATUS.BUSY stay low. The controller's registers
+can be written during an in-field test, which does not use them. A memory that fails in the field is not repaired
 there. You repair it at the next boot-time run with CFG.REPAIR.
 
 Handshake
@@ -2799,8 +2800,9 @@ Ending early
 
 A preemption is a grant sampled low at an edge ``Q`` after ``G`` while the
 request is high. An abort is a write of RUN_CTRL with ABORT_ALL, or with ABORT
-of the controller of the memory under test, performed while IFT_STATUS.BUSY is
-set and LOST is clear. An abort before ``G`` ends the test ABORTED at once, and
+of the controller of the memory under test, performed after the pick and before
+the controller ends the batch. An abort during the search has no effect. An
+abort before ``G`` ends the test ABORTED at once, and
 a raised request falls one edge after the edge at which the write is performed.
 A preemption or an abort after ``G`` sends a stop to the controller, which
 stops as follows.
@@ -2842,7 +2844,8 @@ cycle as the sequencer.
   (keep-isolated), so ``test_active[m]`` stays high after RELEASE_ALL and after
   the hold ends, and ``ift_req[m]`` stays high. IFT_STATUS.LOST and BUSY stay
   set. You acknowledge the loss by writing IFT_CTRL.LOSS_ACK. The keep-isolated
-  signal falls at the edge after that write, ``test_active[m]`` one edge later
+  signal falls at the edge at which that write is performed, ``test_active[m]``
+  one edge later
   unless the wrapper still holds the cluster, and ``ift_req[m]`` one edge after
   that. BUSY and LOST then fall. The words of the memory are undefined, and you
   must rewrite them before you use them.
