@@ -5,9 +5,6 @@
 // verilator lint_off UNUSEDPARAM
 // verilator lint_off UNUSEDSIGNAL
 
-// Transparent collar mode, spine command in address bits 6:4
-localparam [2:0] CMD_TRANSPARENT = 3'd4;
-
 // Outcomes in IFT_STATUS.OUTCOME
 localparam integer IFT_OUT_W = 3;
 localparam [IFT_OUT_W-1:0] IFT_OUT_NONE = 3'd0;
@@ -50,7 +47,8 @@ localparam [TMC_ELEMS*20-1:0] TMC_PROGRAM = {
 // Prediction elements whose bit 0 is inverted, as their test pass partners read ~word
 localparam [TMC_ELEMS-1:0] TMC_PREDICT_INVERT = 10'b00_0000_1010;
 
-// Sequencer and controller interface, per controller, at the wm_ctrl ports
+// Sequencer and controller interface, per controller, at the wm_ctrl ports and with the
+// same names at the wm_cluster ports. Every output is 0 outside an in-field batch.
 //
 // Sequencer to controller:
 //   ift_launch      One-cycle pulse that starts an in-field batch of one memory.
