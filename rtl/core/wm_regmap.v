@@ -64,6 +64,22 @@ module wm_regmap (
     ctrl_element,
     ctrl_wrapper_abort,
     ctrl_repair_status,
+    cfg_ift_enable,
+    cfg_ift_period,
+    cfg_ift_wait,
+    cfg_ift_elig,
+    ift_restart,
+    ift_kick,
+    ift_loss_ack,
+    ift_take,
+    ift_want,
+    ift_busy,
+    ift_lost,
+    ift_outcome,
+    ift_memory,
+    ift_count,
+    ift_fail_evt,
+    ift_other_evt,
     irq
 );
 
@@ -72,12 +88,14 @@ module wm_regmap (
   parameter [7:0] CL_SHAPE = 8'h90;
   parameter [19:0] CL_MEMS = 20'h84108;
   parameter integer FULL = 1;
+  parameter integer INFIELD = 0;
 
   `include "wm_shapes.vh"
   `include "wm_opcodes.vh"
   `include "wm_regmap.vh"
   `include "wm_cluster.vh"
   `include "wm_repair.vh"
+  `include "wm_infield.vh"
 
   input clk;
   input rst_n;
@@ -153,16 +171,37 @@ module wm_regmap (
   input [NC-1:0] ctrl_wrapper_abort;
   input [NC*RSTAT_W-1:0] ctrl_repair_status;
 
+  // in-field sequencer
+  output cfg_ift_enable;
+  output [IFT_PERIOD_W-1:0] cfg_ift_period;
+  output [IFT_WAIT_W-1:0] cfg_ift_wait;
+  output [NM-1:0] cfg_ift_elig;
+  output ift_restart;
+  output ift_kick;
+  output ift_loss_ack;
+  output ift_take;
+  input ift_want;
+  input ift_busy;
+  input ift_lost;
+  input [IFT_OUT_W-1:0] ift_outcome;
+  input [MEM_IDX_W-1:0] ift_memory;
+  input [IFT_COUNT_W-1:0] ift_count;
+  input ift_fail_evt;
+  input ift_other_evt;
+
   output irq;
 
   localparam integer WEIGHT_WORDS = (NM * WEIGHT_W + 31) / 32;
   localparam integer SEL_WORDS = (NM + 31) / 32;
   localparam [IRQ_W-1:0] IRQ_DONE_MASK = (1 << NC) - 1;
+  localparam [IRQ_W-1:0] IRQ_IFT_MASK = (INFIELD != 0) ?
+      ((1 << IRQ_IFT_FAIL_BIT) | (1 << IRQ_IFT_OTHER_BIT)) : 0;
   localparam [IRQ_W-1:0] IRQ_LIVE_MASK = IRQ_DONE_MASK | (1 << IRQ_FAIL_BIT) |
       (1 << IRQ_UNREPAIRABLE_BIT) | (1 << IRQ_OVERFLOW_BIT) | (1 << IRQ_FUSE_DONE_BIT) |
-      (1 << IRQ_FUSE_ERR_BIT) | (1 << IRQ_ABORT_BIT);
+      (1 << IRQ_FUSE_ERR_BIT) | (1 << IRQ_ABORT_BIT) | IRQ_IFT_MASK;
   localparam [31:0] BUILD_SHAPE_MASK = (32'd1 << (BUILD_SHAPE_W * NC)) - 32'd1;
   localparam [31:0] BUILD_VALUE = (((FULL != 0) ? 32'd1 : 32'd0) << BUILD_FULL_BIT) |
+      (((INFIELD != 0) ? 32'd1 : 32'd0) << BUILD_INFIELD_BIT) |
       ((NM & 32'h7F) << BUILD_MEMS_LSB) | (NC & 32'h7) |
       (({24'd0, CL_SHAPE} & BUILD_SHAPE_MASK) << BUILD_SHAPES_LSB);
   localparam [NUM_REQ-1:0] REQ_LIVE = (FULL != 0) ? {NUM_REQ{1'b1}} : {{(NUM_REQ - 1) {1'b1}}, 1'b0};
@@ -216,20 +255,22 @@ module wm_regmap (
   wire sel_repair_sel_s = (FULL != 0) & acc_in_glob_s & (acc_glob_s == REG_REPAIR_SEL[5:0]);
   wire sel_repair_data_s = (FULL != 0) & acc_in_glob_s &
       ((acc_glob_s == REG_REPAIR_DATA0[5:0]) | (acc_glob_s == REG_REPAIR_DATA1[5:0]));
+  wire sel_ift_s = (INFIELD != 0) & acc_in_glob_s & (acc_glob_s[5:3] == REG_IFT_CTRL[5:3]);
   wire sel_ctrl_s = acc_in_ctrl_s &
       ((acc_creg_s <= CREG_CTRL_STATUS) | ((FULL != 0) & (acc_creg_s == CREG_REPAIR_STATUS)));
 
   wire acc_mapped_s = sel_id_s | sel_build_s | sel_run_ctrl_s | sel_status_s | sel_run_err_s |
       sel_irq_status_s | sel_irq_enable_s | sel_budget_s | sel_run_sel_s | sel_weight_s |
       sel_result_s | sel_prog_s | sel_ctrl_s | sel_fuse_ctrl_s | sel_fuse_status_s |
-      sel_repair_sel_s | sel_repair_data_s;
+      sel_repair_sel_s | sel_repair_data_s | sel_ift_s;
 
   // Classify access type and protection
   wire creg_ro_s = (acc_creg_s == CREG_DIAG_HEAD) | (acc_creg_s == CREG_DIAG_MAP) |
       (acc_creg_s == CREG_DIAG_STATUS) | (acc_creg_s == CREG_READOUT_DATA) |
       (acc_creg_s == CREG_CTRL_STATUS) | (acc_creg_s == CREG_REPAIR_STATUS);
   wire acc_ro_s = sel_id_s | sel_build_s | sel_status_s | sel_run_err_s | sel_result_s |
-      (sel_ctrl_s & creg_ro_s) | sel_fuse_status_s | sel_repair_data_s;
+      (sel_ctrl_s & creg_ro_s) | sel_fuse_status_s | sel_repair_data_s |
+      (sel_ift_s & (acc_glob_s == REG_IFT_STATUS[5:0]));
   wire prot_p_s = sel_budget_s | sel_run_sel_s | sel_weight_s;
   wire prot_b_s = sel_ctrl_s & (acc_creg_s <= CREG_STOP_AT);
   wire prot_r_s = sel_ctrl_s & (acc_creg_s == CREG_READOUT_CTRL);
@@ -246,16 +287,16 @@ module wm_regmap (
   assign stopped_all_s = {{(4 - NC) {1'b0}}, ctrl_diag_stopped};
   assign sweep_all_s   = {{(4 - NC) {1'b0}}, ctrl_readout_busy};
 
-  reg                  run_start_q;
-  wire                 any_busy_s = |sched_busy | run_start_q;
-  wire                 fuse_locked_s = any_busy_s | fuse_busy | rsel_busy | ~repair_ready;
-  wire                 ctrl_busy_s = busy_all_s[acc_ctrl_s];
-  wire                 ctrl_stopped_s = stopped_all_s[acc_ctrl_s];
-  wire                 ctrl_sweep_s = sweep_all_s[acc_ctrl_s];
+  reg run_start_q;
+  wire any_busy_s = |sched_busy | run_start_q;
+  wire fuse_locked_s = any_busy_s | fuse_busy | rsel_busy | ~repair_ready | ift_busy;
+  wire ctrl_busy_s = busy_all_s[acc_ctrl_s];
+  wire ctrl_stopped_s = stopped_all_s[acc_ctrl_s];
+  wire ctrl_sweep_s = sweep_all_s[acc_ctrl_s];
 
   // Check start
-  reg  [RUN_ERR_W-1:0] start_reason_s;
-  wire                 start_req_s = sel_run_ctrl_s & acc_write_s & acc_wdata_s[RUN_CTRL_START_BIT];
+  reg [RUN_ERR_W-1:0] start_reason_s;
+  wire start_req_s = sel_run_ctrl_s & acc_write_s & acc_wdata_s[RUN_CTRL_START_BIT];
 
   always @(*) begin
     if (any_busy_s) start_reason_s = RUN_ERR_ACTIVE;
@@ -263,6 +304,7 @@ module wm_regmap (
     else if (fuse_busy) start_reason_s = RUN_ERR_FUSE;
     else if (|algo_bad_s) start_reason_s = RUN_ERR_ALGO;
     else if (|held_sel_s) start_reason_s = RUN_ERR_HELD;
+    else if (ift_busy) start_reason_s = RUN_ERR_INFIELD;
     else start_reason_s = RUN_ERR_NONE;
   end
 
@@ -373,7 +415,9 @@ module wm_regmap (
       ({{(IRQ_W - 1) {1'b0}}, |overflow_any_s} << IRQ_OVERFLOW_BIT) |
       ({{(IRQ_W - 1) {1'b0}}, sched_abort_evt} << IRQ_ABORT_BIT) |
       ({{(IRQ_W - 1) {1'b0}}, fuse_done_evt} << IRQ_FUSE_DONE_BIT) |
-      ({{(IRQ_W - 1) {1'b0}}, fuse_err_evt} << IRQ_FUSE_ERR_BIT);
+      ({{(IRQ_W - 1) {1'b0}}, fuse_err_evt} << IRQ_FUSE_ERR_BIT) |
+      ({{(IRQ_W - 1) {1'b0}}, ift_fail_evt} << IRQ_IFT_FAIL_BIT) |
+      ({{(IRQ_W - 1) {1'b0}}, ift_other_evt} << IRQ_IFT_OTHER_BIT);
 
   wire irq_clear_en_s = acc_write_s & sel_irq_status_s;
 
@@ -381,20 +425,29 @@ module wm_regmap (
     if (!rst_n) begin
       irq_status_q <= {IRQ_W{1'b0}};
     end else begin
-      irq_status_q <= (irq_status_q & ~({IRQ_W{irq_clear_en_s}} & acc_wdata_s[IRQ_W-1:0])) |
-          irq_set_s;
+      irq_status_q <= ((irq_status_q & ~({IRQ_W{irq_clear_en_s}} & acc_wdata_s[IRQ_W-1:0])) |
+          irq_set_s) & IRQ_LIVE_MASK;
     end
   end
 
+  // Store the in-field enables only where the in-field test is built
+  localparam integer IRQ_STORED_W = (INFIELD != 0) ? IRQ_W : IRQ_IFT_FAIL_BIT;
+
   wm_regmap_field #(
-      .WIDTH(IRQ_W)
+      .WIDTH(IRQ_STORED_W)
   ) u_irq_enable (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (acc_write_s & sel_irq_enable_s),
-      .d    (load_clear_s[IRQ_W-1:0] & IRQ_LIVE_MASK),
-      .q    (irq_enable_s)
+      .d    (load_clear_s[IRQ_STORED_W-1:0] & IRQ_LIVE_MASK[IRQ_STORED_W-1:0]),
+      .q    (irq_enable_s[IRQ_STORED_W-1:0])
   );
+
+  generate
+    if (IRQ_STORED_W < IRQ_W) begin : g_irq_enable_pad
+      assign irq_enable_s[IRQ_W-1:IRQ_STORED_W] = {(IRQ_W - IRQ_STORED_W) {1'b0}};
+    end
+  endgenerate
 
   assign irq = |(irq_status_q & irq_enable_s);
 
@@ -492,12 +545,143 @@ module wm_regmap (
   assign rsel_go      = wr_fuse_s & sel_repair_sel_s & acc_wdata_s[RSEL_GO_BIT];
   assign rsel_mem     = acc_wdata_s[RSEL_MEM_LSB+:MEM_IDX_W];
 
+  // In-field registers
+  // Run starts, accepted FUSE_CTRL and REPAIR_SEL writes and in-field requests are arbitrated
+  // here in one cycle. A software request accepted in the cycle of a take wins, and the
+  // in-field request stays pending.
+  wire [31:0] ift_rdata_s;
+
+  generate
+    if (INFIELD != 0) begin : g_ift
+      localparam [IFT_WAIT_W-1:0] WAIT_RESET = IFT_WAIT_RESET;
+
+      wire [2:0] ift_word_s = acc_glob_s[2:0];
+      wire wr_ift_s = acc_write_s & sel_ift_s;
+      wire wr_ift_ctrl_s = wr_ift_s & (ift_word_s == REG_IFT_CTRL[2:0]);
+      wire wr_ift_period_s = wr_ift_s & (ift_word_s == REG_IFT_PERIOD[2:0]);
+      wire wr_ift_wait_s = wr_ift_s & (ift_word_s == REG_IFT_WAIT[2:0]);
+      wire start_accept_s = start_req_s & ~start_refused_s;
+      wire [IFT_WAIT_W-1:0] load_wait_s = (load_set_s[IFT_WAIT_W-1:0] & WAIT_RESET) |
+          (load_clear_s[IFT_WAIT_W-1:0] & ~WAIT_RESET);
+      wire [63:0] elig_all_s;
+      wire [63:0] fail_all_s;
+      reg [NM-1:0] fail_q;
+      reg [31:0] status_word_s;
+
+      wm_regmap_field #(
+          .WIDTH(1)
+      ) u_enable (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (wr_ift_ctrl_s),
+          .d    (load_clear_s[IFT_CTRL_ENABLE_BIT]),
+          .q    (cfg_ift_enable)
+      );
+
+      wm_regmap_field #(
+          .WIDTH(IFT_PERIOD_W)
+      ) u_period (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (wr_ift_period_s),
+          .d    (load_clear_s[IFT_PERIOD_W-1:0]),
+          .q    (cfg_ift_period)
+      );
+
+      wm_regmap_field #(
+          .WIDTH(IFT_WAIT_W)
+      ) u_wait (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (wr_ift_wait_s),
+          .d    (load_wait_s),
+          .q    (cfg_ift_wait)
+      );
+
+      for (w = 0; w < SEL_WORDS; w = w + 1) begin : g_elig
+        localparam integer EW = (NM - 32 * w > 32) ? 32 : NM - 32 * w;
+        localparam [2:0] ELIG_WORD = (w == 0) ? REG_IFT_ELIG0[2:0] : REG_IFT_ELIG1[2:0];
+
+        wm_regmap_field #(
+            .WIDTH(EW)
+        ) u_elig (
+            .clk  (clk),
+            .rst_n(rst_n),
+            .en   (wr_ift_s & (ift_word_s == ELIG_WORD)),
+            .d    (load_clear_s[EW-1:0]),
+            .q    (cfg_ift_elig[32*w+:EW])
+        );
+      end
+
+      // Set and clear the sticky fail bits
+      for (w = 0; w < NM; w = w + 1) begin : g_fail
+        localparam [2:0] FAIL_WORD = (w < 32) ? REG_IFT_FAIL0[2:0] : REG_IFT_FAIL1[2:0];
+
+        wire clear_s = wr_ift_s & (ift_word_s == FAIL_WORD) & acc_wdata_s[w%32];
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            fail_q[w] <= 1'b0;
+          end else if (ift_fail_evt && ift_memory == w) begin
+            fail_q[w] <= 1'b1;
+          end else if (clear_s) begin
+            fail_q[w] <= 1'b0;
+          end
+        end
+      end
+
+      assign elig_all_s = {{(64 - NM) {1'b0}}, cfg_ift_elig};
+      assign fail_all_s = {{(64 - NM) {1'b0}}, fail_q};
+
+      always @(*) begin
+        status_word_s                                  = 32'd0;
+        status_word_s[IFT_STAT_BUSY_BIT]               = ift_busy;
+        status_word_s[IFT_STAT_LOST_BIT]               = ift_lost;
+        status_word_s[IFT_STAT_OUTCOME_LSB+:IFT_OUT_W] = ift_outcome;
+        status_word_s[IFT_STAT_MEMORY_LSB+:MEM_IDX_W]  = ift_memory;
+        status_word_s[IFT_STAT_COUNT_LSB+:IFT_COUNT_W] = ift_count;
+      end
+
+      assign ift_rdata_s = {32{sel_ift_s}} & (
+          ({32{ift_word_s == REG_IFT_CTRL[2:0]}} &
+           {{(31 - IFT_CTRL_ENABLE_BIT) {1'b0}}, cfg_ift_enable}) |
+          ({32{ift_word_s == REG_IFT_PERIOD[2:0]}} &
+           {{(32 - IFT_PERIOD_W) {1'b0}}, cfg_ift_period}) |
+          ({32{ift_word_s == REG_IFT_WAIT[2:0]}} & {{(32 - IFT_WAIT_W) {1'b0}}, cfg_ift_wait}) |
+          ({32{ift_word_s == REG_IFT_ELIG0[2:0]}} & elig_all_s[31:0]) |
+          ({32{ift_word_s == REG_IFT_ELIG1[2:0]}} & elig_all_s[63:32]) |
+          ({32{ift_word_s == REG_IFT_FAIL0[2:0]}} & fail_all_s[31:0]) |
+          ({32{ift_word_s == REG_IFT_FAIL1[2:0]}} & fail_all_s[63:32]) |
+          ({32{ift_word_s == REG_IFT_STATUS[2:0]}} & status_word_s));
+
+      assign ift_restart = wr_ift_period_s;
+      assign ift_kick = wr_ift_ctrl_s & acc_wdata_s[IFT_CTRL_ENABLE_BIT] &
+          acc_wdata_s[IFT_CTRL_KICK_BIT];
+      assign ift_loss_ack = wr_ift_ctrl_s & acc_wdata_s[IFT_CTRL_LOSS_ACK_BIT];
+      assign ift_take = ift_want & ~any_busy_s & ~fuse_busy & ~rsel_busy & repair_ready &
+          ~(|cl_hold) & ~start_accept_s & ~fuse_program & ~rsel_go;
+    end else begin : g_no_ift
+      wire ift_unused = |{ift_want, ift_busy, ift_lost, ift_outcome, ift_memory, ift_count,
+          ift_fail_evt, ift_other_evt};
+
+      assign cfg_ift_enable = 1'b0;
+      assign cfg_ift_period = {IFT_PERIOD_W{1'b0}};
+      assign cfg_ift_wait   = {IFT_WAIT_W{1'b0}};
+      assign cfg_ift_elig   = {NM{1'b0}};
+      assign ift_restart    = 1'b0;
+      assign ift_kick       = 1'b0;
+      assign ift_loss_ack   = 1'b0;
+      assign ift_take       = 1'b0;
+      assign ift_rdata_s    = 32'd0;
+    end
+  endgenerate
+
   // Program store access
-  assign ps_we        = acc_write_s & sel_prog_s & ~(|store_busy_s);
-  assign ps_waddr     = acc_glob_s[PROG_ADDR_W-1:0];
-  assign ps_wdata     = load_clear_s[ELEM_W-1:0];
-  assign ps_rd        = acc_read_s & sel_prog_s;
-  assign ps_raddr     = acc_glob_s[PROG_ADDR_W-1:0];
+  assign ps_we    = acc_write_s & sel_prog_s & ~(|store_busy_s);
+  assign ps_waddr = acc_glob_s[PROG_ADDR_W-1:0];
+  assign ps_wdata = load_clear_s[ELEM_W-1:0];
+  assign ps_rd    = acc_read_s & sel_prog_s;
+  assign ps_raddr = acc_glob_s[PROG_ADDR_W-1:0];
 
   // Controller blocks
   wire [      4*32-1:0] ctrl_rdata_s;
@@ -737,7 +921,8 @@ module wm_regmap (
         ({32{sel_repair_sel_s}} & {{(31 - RSEL_GO_BIT) {1'b0}}, rsel_busy,
             {(RSEL_GO_BIT - MEM_IDX_W) {1'b0}}, repair_sel_s}) |
         ({32{sel_repair_data_s}} & (acc_glob_s == REG_REPAIR_DATA1[5:0] ? repair_data[63:32] :
-         repair_data[31:0]));
+         repair_data[31:0])) |
+        ift_rdata_s;
   end
 
   // Return read data, zero after a write
