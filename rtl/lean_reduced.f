@@ -15,6 +15,7 @@ rtl/core/wm_reg_xing.v
 rtl/core/wm_regmap_field.v
 rtl/core/wm_regmap.v
 rtl/core/wm_sched.v
+rtl/core/wm_infield_seq.v
 rtl/core/wm_cluster.v
 rtl/core/wm_mbist_core.v
 rtl/core/wm_mbist_lean.v

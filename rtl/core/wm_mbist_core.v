@@ -28,6 +28,8 @@ module wm_mbist_core (
     apb_rs_err,
     irq,
     test_active,
+    ift_req,
+    ift_gnt,
     efuse_rd,
     efuse_addr,
     efuse_rdata,
@@ -97,12 +99,14 @@ module wm_mbist_core (
   parameter [2047:0] ROM_SIGNATURE = 2048'h0;
   parameter [31:0] IDCODE = 32'h1574D001;
   parameter integer FULL = 1;
+  parameter integer INFIELD = 0;
 
   `include "wm_shapes.vh"
   `include "wm_opcodes.vh"
   `include "wm_regmap.vh"
   `include "wm_cluster.vh"
   `include "wm_repair.vh"
+  `include "wm_infield.vh"
 
   localparam integer NC = NUM_CLUSTERS;
   localparam integer NM = wm_cl_total(CL_MEMS, NUM_CLUSTERS);
@@ -111,6 +115,7 @@ module wm_mbist_core (
   localparam integer N32 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_S32);
   localparam integer NR32 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_R32);
   localparam integer NR32_PORTS = (NR32 > 0) ? NR32 : 1;
+  localparam integer NIFT = (INFIELD != 0) ? NM : 1;
 
   // Cycles from the core reset's release until the collars' hold copies carry the wrapper
   // modes, two synchronizer flops and the registered copy
@@ -144,6 +149,8 @@ module wm_mbist_core (
   output apb_rs_err;
   output irq;
   output [NM-1:0] test_active;
+  output [NIFT-1:0] ift_req;
+  input [NIFT-1:0] ift_gnt;
 
   // eFuse macro
   output efuse_rd;
@@ -403,6 +410,24 @@ module wm_mbist_core (
   wire [              NC*MAX_MEMS-1:0] ctrl_batch_mask;
   wire [                       NC-1:0] ctrl_abort;
 
+  // In-field sequencer buses
+  wire                                 cfg_ift_enable;
+  wire [             IFT_PERIOD_W-1:0] cfg_ift_period;
+  wire [               IFT_WAIT_W-1:0] cfg_ift_wait;
+  wire [                       NM-1:0] cfg_ift_elig;
+  wire                                 ift_restart;
+  wire                                 ift_kick;
+  wire                                 ift_loss_ack;
+  wire                                 ift_take;
+  wire                                 ift_want;
+  wire                                 ift_busy;
+  wire                                 ift_lost;
+  wire [                IFT_OUT_W-1:0] ift_outcome;
+  wire [                MEM_IDX_W-1:0] ift_memory;
+  wire [              IFT_COUNT_W-1:0] ift_count;
+  wire                                 ift_fail_evt;
+  wire                                 ift_other_evt;
+
   // Program store fetch ports, four controllers wide
   wire                                 ps_we;
   wire [              PROG_ADDR_W-1:0] ps_waddr;
@@ -660,7 +685,8 @@ module wm_mbist_core (
       .NM      (NM),
       .CL_SHAPE(CL_SHAPE),
       .CL_MEMS (CL_MEMS),
-      .FULL    (FULL)
+      .FULL    (FULL),
+      .INFIELD (INFIELD)
   ) u_regmap (
       .clk                 (clk),
       .rst_n               (srst_n),
@@ -725,6 +751,22 @@ module wm_mbist_core (
       .ctrl_element        (ctrl_element),
       .ctrl_wrapper_abort  (ctrl_wrapper_abort),
       .ctrl_repair_status  (ctrl_repair_status),
+      .cfg_ift_enable      (cfg_ift_enable),
+      .cfg_ift_period      (cfg_ift_period),
+      .cfg_ift_wait        (cfg_ift_wait),
+      .cfg_ift_elig        (cfg_ift_elig),
+      .ift_restart         (ift_restart),
+      .ift_kick            (ift_kick),
+      .ift_loss_ack        (ift_loss_ack),
+      .ift_take            (ift_take),
+      .ift_want            (ift_want),
+      .ift_busy            (ift_busy),
+      .ift_lost            (ift_lost),
+      .ift_outcome         (ift_outcome),
+      .ift_memory          (ift_memory),
+      .ift_count           (ift_count),
+      .ift_fail_evt        (ift_fail_evt),
+      .ift_other_evt       (ift_other_evt),
       .irq                 (irq)
   );
 
@@ -847,6 +889,98 @@ module wm_mbist_core (
       .sched_unrep_evt (sched_unrep_evt),
       .sched_abort_evt (sched_abort_evt)
   );
+
+  // In-field sequencer
+  generate
+    if (INFIELD != 0) begin : g_infield
+      wire [           NM-1:0] ift_keep_iso;
+      wire [           NC-1:0] ctrl_ift_launch;
+      wire [    CMD_IDX_W-1:0] ctrl_ift_mem;
+      wire [           NC-1:0] ctrl_ift_stop;
+      wire [           NC-1:0] ctrl_ift_ret_valid;
+      wire [NC*ELEM_IDX_W-1:0] ctrl_ift_ret_elem;
+      wire [           NC-1:0] ctrl_ift_ret_parity;
+      wire [           NC-1:0] ctrl_ift_ret_bit0;
+      wire [           NC-1:0] ctrl_ift_dirty;
+      wire [           NC-1:0] ctrl_ift_end;
+      wire [           NC-1:0] ctrl_ift_early;
+      wire [           NC-1:0] ctrl_ift_held;
+      wire [           NC-1:0] ctrl_ift_rom_fail;
+
+      wm_infield_seq #(
+          .NC      (NC),
+          .NM      (NM),
+          .CL_SHAPE(CL_SHAPE),
+          .CL_MEMS (CL_MEMS)
+      ) u_infield_seq (
+          .clk                (clk),
+          .rst_n              (srst_n),
+          .cfg_enable         (cfg_ift_enable),
+          .cfg_period         (cfg_ift_period),
+          .cfg_wait           (cfg_ift_wait),
+          .cfg_elig           (cfg_ift_elig),
+          .cfg_weight         (cfg_weight),
+          .cfg_budget         (cfg_budget),
+          .ift_restart        (ift_restart),
+          .ift_kick           (ift_kick),
+          .ift_loss_ack       (ift_loss_ack),
+          .ift_take           (ift_take),
+          .ift_want           (ift_want),
+          .ift_busy           (ift_busy),
+          .ift_lost           (ift_lost),
+          .ift_outcome        (ift_outcome),
+          .ift_memory         (ift_memory),
+          .ift_count          (ift_count),
+          .ift_fail_evt       (ift_fail_evt),
+          .ift_other_evt      (ift_other_evt),
+          .run_abort          (run_abort),
+          .cl_hold            (cl_hold),
+          .ift_req            (ift_req),
+          .ift_gnt            (ift_gnt),
+          .ift_keep_iso       (ift_keep_iso),
+          .ctrl_ift_launch    (ctrl_ift_launch),
+          .ctrl_ift_mem       (ctrl_ift_mem),
+          .ctrl_ift_stop      (ctrl_ift_stop),
+          .ctrl_ift_ret_valid (ctrl_ift_ret_valid),
+          .ctrl_ift_ret_elem  (ctrl_ift_ret_elem),
+          .ctrl_ift_ret_parity(ctrl_ift_ret_parity),
+          .ctrl_ift_ret_bit0  (ctrl_ift_ret_bit0),
+          .ctrl_ift_dirty     (ctrl_ift_dirty),
+          .ctrl_ift_end       (ctrl_ift_end),
+          .ctrl_ift_early     (ctrl_ift_early),
+          .ctrl_ift_held      (ctrl_ift_held),
+          .ctrl_ift_rom_fail  (ctrl_ift_rom_fail)
+      );
+
+      // Controller side of the interface, until the clusters carry it
+      // The controllers and clusters do not have these ports yet. An in-field batch is then
+      // never launched and never ends, so a taken test waits in its run state.
+      wire ift_cluster_unused = |{ift_keep_iso, ctrl_ift_launch, ctrl_ift_mem, ctrl_ift_stop};
+
+      assign ctrl_ift_ret_valid  = {NC{1'b0}};
+      assign ctrl_ift_ret_elem   = {(NC * ELEM_IDX_W) {1'b0}};
+      assign ctrl_ift_ret_parity = {NC{1'b0}};
+      assign ctrl_ift_ret_bit0   = {NC{1'b0}};
+      assign ctrl_ift_dirty      = {NC{1'b0}};
+      assign ctrl_ift_end        = {NC{1'b0}};
+      assign ctrl_ift_early      = {NC{1'b0}};
+      assign ctrl_ift_held       = {NC{1'b0}};
+      assign ctrl_ift_rom_fail   = {NC{1'b0}};
+    end else begin : g_no_infield
+      wire ift_unused = |{ift_gnt, cfg_ift_enable, cfg_ift_period, cfg_ift_wait, cfg_ift_elig,
+          ift_restart, ift_kick, ift_loss_ack, ift_take};
+
+      assign ift_req       = 1'b0;
+      assign ift_want      = 1'b0;
+      assign ift_busy      = 1'b0;
+      assign ift_lost      = 1'b0;
+      assign ift_outcome   = {IFT_OUT_W{1'b0}};
+      assign ift_memory    = {MEM_IDX_W{1'b0}};
+      assign ift_count     = {IFT_COUNT_W{1'b0}};
+      assign ift_fail_evt  = 1'b0;
+      assign ift_other_evt = 1'b0;
+    end
+  endgenerate
 
   wire [NC-1:0] fail_evt_unused = ctrl_fail_evt;
 

@@ -30,6 +30,8 @@ module wm_mbist_full (
     pslverr,
     irq,
     test_active,
+    ift_req,
+    ift_gnt,
     efuse_rd,
     efuse_addr,
     efuse_rdata,
@@ -98,6 +100,7 @@ module wm_mbist_full (
   parameter [127:0] CL_STAGES = {32'hFFAA5500, 32'hFFAA5500, 32'h0000FA50, 32'h0000FA50};
   parameter [2047:0] ROM_SIGNATURE = 2048'h0;
   parameter [31:0] IDCODE = 32'h1574D001;
+  parameter integer INFIELD = 0;
 
   `include "wm_shapes.vh"
   `include "wm_opcodes.vh"
@@ -111,6 +114,7 @@ module wm_mbist_full (
   localparam integer N32 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_S32);
   localparam integer NR32 = wm_cl_shape_count(CL_SHAPE, CL_MEMS, NUM_CLUSTERS, SHAPE_R32);
   localparam integer NR32_PORTS = (NR32 > 0) ? NR32 : 1;
+  localparam integer NIFT = (INFIELD != 0) ? NM : 1;
 
   // Clocks, resets and access
   input clk;
@@ -142,6 +146,10 @@ module wm_mbist_full (
   output pslverr;
   output irq;
   output [NM-1:0] test_active;
+
+  // In-field handshake
+  output [NIFT-1:0] ift_req;
+  input [NIFT-1:0] ift_gnt;
 
   // eFuse macro
   output efuse_rd;
@@ -253,7 +261,8 @@ module wm_mbist_full (
       .CL_MEMS      (CL_MEMS),
       .CL_STAGES    (CL_STAGES),
       .ROM_SIGNATURE(ROM_SIGNATURE),
-      .IDCODE       (IDCODE)
+      .IDCODE       (IDCODE),
+      .INFIELD      (INFIELD)
   ) u_core (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -282,6 +291,8 @@ module wm_mbist_full (
       .apb_rs_err    (apb_rs_err),
       .irq           (irq),
       .test_active   (test_active),
+      .ift_req       (ift_req),
+      .ift_gnt       (ift_gnt),
       .efuse_rd      (efuse_rd),
       .efuse_addr    (efuse_addr),
       .efuse_rdata   (efuse_rdata),

@@ -179,6 +179,7 @@ module wm_mbist_lean (
   wire [                   FUSE_WADDR_W-1:0] efuse_addr_unused;
   wire                                       efuse_pgm_unused;
   wire [                     FUSE_BIT_W-1:0] efuse_bit_unused;
+  wire                                       ift_req_unused;
 
   // Core without APB and repair
   wm_mbist_core #(
@@ -217,6 +218,8 @@ module wm_mbist_lean (
       .apb_rs_err    (apb_rs_err_unused),
       .irq           (irq),
       .test_active   (test_active),
+      .ift_req       (ift_req_unused),
+      .ift_gnt       (1'b0),
       .efuse_rd      (efuse_rd_unused),
       .efuse_addr    (efuse_addr_unused),
       .efuse_rdata   ({FUSE_WORD_W{1'b0}}),
