@@ -99,6 +99,11 @@ set full_soc_inputs [get_ports -quiet {
 set full_soc_outputs [get_ports -quiet {
   prdata* pready pslverr efuse_rd efuse_addr* efuse_pgm efuse_bit*
 }]
+
+# In-field handshake, Full only. A build without in-field test keeps one bit of
+# each, so the groups are constrained alike in every Full build.
+set infield_inputs [get_ports -quiet {ift_gnt*}]
+set infield_outputs [get_ports -quiet {ift_req*}]
 set tck_inputs [get_ports {
   tms tdi wsp_selectwir* wsp_shiftwr* wsp_capturewr* wsp_updatewr*
   wsp_transferdr* wsp_wsi*
@@ -125,6 +130,14 @@ if {[llength $full_soc_inputs] > 0} {
 if {[llength $full_soc_outputs] > 0} {
   set_output_delay -clock clk -max 900 $full_soc_outputs
   set_output_delay -clock clk -min 0 $full_soc_outputs
+}
+if {[llength $infield_inputs] > 0} {
+  set_input_delay -clock clk -max 900 $infield_inputs
+  set_input_delay -clock clk -min 100 $infield_inputs
+}
+if {[llength $infield_outputs] > 0} {
+  set_output_delay -clock clk -max 900 $infield_outputs
+  set_output_delay -clock clk -min 0 $infield_outputs
 }
 
 # INTEST enable of each S72 collar to that collar's own functional outputs. The
