@@ -59,6 +59,7 @@ localparam [CMD_W-1:0] CMD_NOP = 3'd0;
 localparam [CMD_W-1:0] CMD_ENABLE = 3'd1;
 localparam [CMD_W-1:0] CMD_RELEASE_ALL = 3'd2;
 localparam [CMD_W-1:0] CMD_SIGCHECK = 3'd3;
+localparam [CMD_W-1:0] CMD_TRANSPARENT = 3'd4;
 
 // March element fields
 localparam integer ELEM_W = 20;
@@ -129,6 +130,7 @@ localparam [RUN_ERR_W-1:0] RUN_ERR_NOT_READY = 3'd2;
 localparam [RUN_ERR_W-1:0] RUN_ERR_FUSE = 3'd3;
 localparam [RUN_ERR_W-1:0] RUN_ERR_ALGO = 3'd4;
 localparam [RUN_ERR_W-1:0] RUN_ERR_HELD = 3'd5;
+localparam [RUN_ERR_W-1:0] RUN_ERR_INFIELD = 3'd6;
 
 // Power weights
 localparam integer WEIGHT_W = 4;
