@@ -1,6 +1,8 @@
 // S32 collar
 
-module wm_collar_s32 (
+module wm_collar_s32 #(
+    parameter integer INFIELD = 0
+) (
     input         clk,
     input         rst_n,
     input  [11:0] sp_word,
@@ -12,7 +14,9 @@ module wm_collar_s32 (
     input         hold_clamp,
     input         hold_intest,
     input  [ 0:0] clamp_en,
+    input         keep_iso,
     output        col_fail,
+    output        col_bit0,
     output        test_active,
 
     // Functional port
@@ -38,6 +42,8 @@ module wm_collar_s32 (
   localparam integer CTRL_WE = 2;
 
   wire              col_held;
+  wire              col_keep;
+  wire              dout_parity;
   wire              col_en;
   wire              col_clamp_me;
   wire              test_rd;
@@ -47,16 +53,37 @@ module wm_collar_s32 (
   reg               out_hold_q;
   wire              out_hold;
 
+  // Keep the memory isolated for the in-field sequencer
+  generate
+    if (INFIELD != 0) begin : g_keep
+      assign col_keep = keep_iso;
+    end else begin : g_no_keep
+      wire keep_unused = keep_iso;
+
+      assign col_keep = 1'b0;
+    end
+  endgenerate
+
+  // Take the raw word's parity for transparent reads
+  generate
+    if (INFIELD != 0) begin : g_parity
+      assign dout_parity = ^m_dout;
+    end else begin : g_no_parity
+      assign dout_parity = 1'b0;
+    end
+  endgenerate
+
   // Combine wrapper holds
   assign col_held     = hold_safe || hold_clamp || hold_intest;
   assign col_clamp_me = hold_clamp && !hold_safe && !hold_intest && clamp_en[0];
-  assign test_active  = col_en || col_held;
+  assign test_active  = col_en || col_held || col_keep;
 
   // Test path
   wm_collar_test #(
       .AW        (S32_AW),
       .DW        (S32_DW),
-      .CLASS_MASK(S32_CLASS_MASK)
+      .CLASS_MASK(S32_CLASS_MASK),
+      .INFIELD   (INFIELD)
   ) u_test (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -68,12 +95,14 @@ module wm_collar_s32 (
       .held           (col_held),
       .read_port_other(test_wr || col_clamp_me),
       .m_dout         (m_dout),
+      .dout_parity    (dout_parity),
       .col_en         (col_en),
       .test_rd        (test_rd),
       .test_wr        (test_wr),
       .test_addr      (test_addr),
       .test_data      (test_data),
-      .col_fail       (col_fail)
+      .col_fail       (col_fail),
+      .col_bit0       (col_bit0)
   );
 
   // Drive the macro port

@@ -1,6 +1,8 @@
 // S72 collar
 
-module wm_collar_s72 (
+module wm_collar_s72 #(
+    parameter integer INFIELD = 0
+) (
     input         clk,
     input         rst_n,
     input  [14:0] sp_word,
@@ -13,7 +15,9 @@ module wm_collar_s72 (
     input         hold_intest,
     input  [ 0:0] clamp_en,
     input         seg_iso,
+    input         keep_iso,
     output        col_fail,
+    output        col_bit0,
     output        test_active,
 
     // Functional port
@@ -65,21 +69,36 @@ module wm_collar_s72 (
   wire [    S72_FDW-1:0] dec_data;
   wire                   dec_sec;
   wire                   dec_ded;
+  wire [S72_CHECK_W-1:0] dec_syndrome;
+  wire                   dout_parity;
+  wire                   col_keep;
   reg                    out_hold_q;
   wire                   out_hold;
   reg                    intest_en_q;
   reg                    intest_tail_q;
 
+  // Keep the memory isolated for the in-field sequencer
+  generate
+    if (INFIELD != 0) begin : g_keep
+      assign col_keep = keep_iso;
+    end else begin : g_no_keep
+      wire keep_unused = keep_iso;
+
+      assign col_keep = 1'b0;
+    end
+  endgenerate
+
   // Combine wrapper holds
   assign col_held     = hold_safe || hold_clamp || hold_intest;
   assign col_clamp_me = hold_clamp && !hold_safe && !hold_intest && clamp_en[0];
-  assign test_active  = col_en || col_held || seg_iso || intest_en_q || intest_tail_q;
+  assign test_active  = col_en || col_held || seg_iso || col_keep || intest_en_q || intest_tail_q;
 
   // Test path
   wm_collar_test #(
       .AW        (S72_AW),
       .DW        (S72_DW),
-      .CLASS_MASK(S72_CLASS_MASK)
+      .CLASS_MASK(S72_CLASS_MASK),
+      .INFIELD   (INFIELD)
   ) u_test (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -91,12 +110,14 @@ module wm_collar_s72 (
       .held           (col_held),
       .read_port_other(test_wr || col_clamp_me),
       .m_dout         (m_dout),
+      .dout_parity    (dout_parity),
       .col_en         (col_en),
       .test_rd        (test_rd),
       .test_wr        (test_wr),
       .test_addr      (test_addr),
       .test_data      (test_data),
-      .col_fail       (col_fail)
+      .col_fail       (col_fail),
+      .col_bit0       (col_bit0)
   );
 
   // Enable INTEST once the outputs are held
@@ -122,11 +143,25 @@ module wm_collar_s72 (
   );
 
   wm_secded_dec u_dec (
-      .code(dec_code),
-      .data(dec_data),
-      .sec (dec_sec),
-      .ded (dec_ded)
+      .code    (dec_code),
+      .data    (dec_data),
+      .sec     (dec_sec),
+      .ded     (dec_ded),
+      .syndrome(dec_syndrome)
   );
+
+  // Take the raw word's parity from the syndrome
+  // Every column of the code has odd weight, so the syndrome bits XOR to the parity of all 72
+  // codeword bits, and no XOR tree over the word is needed.
+  generate
+    if (INFIELD != 0) begin : g_parity
+      assign dout_parity = ^dec_syndrome;
+    end else begin : g_no_parity
+      wire [S72_CHECK_W-1:0] syndrome_unused = dec_syndrome;
+
+      assign dout_parity = 1'b0;
+    end
+  endgenerate
 
   // Drive the macro port
   assign m_ctrl[CTRL_ME]   = test_active ? (test_rd || test_wr || col_clamp_me) : f_me;

@@ -1,6 +1,8 @@
 // T128 collar
 
-module wm_collar_t128 (
+module wm_collar_t128 #(
+    parameter integer INFIELD = 0
+) (
     input          clk,
     input          rst_n,
     input  [ 12:0] sp_word,
@@ -13,7 +15,9 @@ module wm_collar_t128 (
     input          hold_intest,
     input  [  1:0] clamp_en,
     input          seg_iso,
+    input          keep_iso,
     output         col_fail,
+    output         col_bit0,
     output         test_active,
 
     // Functional read and write ports
@@ -44,6 +48,8 @@ module wm_collar_t128 (
   localparam integer EN_CKEN = 1;
 
   wire               col_held;
+  wire               col_keep;
+  wire               dout_parity;
   wire               col_en;
   wire               col_clamp;
   wire               col_clamp_re;
@@ -55,18 +61,39 @@ module wm_collar_t128 (
   reg                out_hold_q;
   wire               out_hold;
 
+  // Keep the memory isolated for the in-field sequencer
+  generate
+    if (INFIELD != 0) begin : g_keep
+      assign col_keep = keep_iso;
+    end else begin : g_no_keep
+      wire keep_unused = keep_iso;
+
+      assign col_keep = 1'b0;
+    end
+  endgenerate
+
+  // Take the raw word's parity for transparent reads
+  generate
+    if (INFIELD != 0) begin : g_parity
+      assign dout_parity = ^m_dout;
+    end else begin : g_no_parity
+      assign dout_parity = 1'b0;
+    end
+  endgenerate
+
   // Combine wrapper holds
   assign col_held     = hold_safe || hold_clamp || hold_intest;
   assign col_clamp    = hold_clamp && !hold_safe && !hold_intest;
   assign col_clamp_re = col_clamp && clamp_en[CELL_READ];
   assign col_clamp_we = col_clamp && clamp_en[CELL_WRITE];
-  assign test_active  = col_en || col_held || seg_iso;
+  assign test_active  = col_en || col_held || seg_iso || col_keep;
 
   // Test path
   wm_collar_test #(
       .AW        (T128_AW),
       .DW        (T128_DW),
-      .CLASS_MASK(T128_CLASS_MASK)
+      .CLASS_MASK(T128_CLASS_MASK),
+      .INFIELD   (INFIELD)
   ) u_test (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -78,12 +105,14 @@ module wm_collar_t128 (
       .held           (col_held),
       .read_port_other(col_clamp_re),
       .m_dout         (m_dout),
+      .dout_parity    (dout_parity),
       .col_en         (col_en),
       .test_rd        (test_rd),
       .test_wr        (test_wr),
       .test_addr      (test_addr),
       .test_data      (test_data),
-      .col_fail       (col_fail)
+      .col_fail       (col_fail),
+      .col_bit0       (col_bit0)
   );
 
   // Drive the read port

@@ -3,7 +3,8 @@
 module wm_collar_test #(
     parameter integer          AW         = 11,
     parameter integer          DW         = 72,
-    parameter         [DW-1:0] CLASS_MASK = {DW{1'b0}}
+    parameter         [DW-1:0] CLASS_MASK = {DW{1'b0}},
+    parameter integer          INFIELD    = 0
 ) (
     input           clk,
     input           rst_n,
@@ -15,12 +16,14 @@ module wm_collar_test #(
     input           held,
     input           read_port_other,
     input  [DW-1:0] m_dout,
+    input           dout_parity,
     output          col_en,
     output          test_rd,
     output          test_wr,
     output [AW-1:0] test_addr,
     output [DW-1:0] test_data,
-    output          col_fail
+    output          col_fail,
+    output          col_bit0
 );
 
   `include "wm_opcodes.vh"
@@ -37,6 +40,7 @@ module wm_collar_test #(
   wire [AW-FIELD_W+1:0] sp_data_unused;
   wire                  sp_cmd_enable;
   wire                  sp_cmd_release;
+  wire                  sp_cmd_transparent;
 
   // Stage S registers, the address and class values shared in the spine
   reg                   col_en_q;
@@ -46,12 +50,14 @@ module wm_collar_test #(
   wire                  col_x_q;
   wire                  col_y_q;
   wire                  col_en_d;
+  wire [        DW-1:0] col_class_data;
 
   // Expected word and compare
   reg                   col_exp_x_q;
   reg                   col_exp_y_q;
   reg                   col_rdflag_q;
   reg                   col_fail_q;
+  wire                  col_fail_d;
   wire                  col_ones_x;
   wire                  col_zeros_x;
   wire                  col_ones_y;
@@ -65,7 +71,7 @@ module wm_collar_test #(
   assign sp_cmd_enable = (sp_op == OP_CMD) && (sp_field[CMD_LSB+:CMD_W] == CMD_ENABLE) &&
       (sp_field[CMD_IDX_W-1:0] == col_index);
   assign sp_cmd_release = (sp_op == OP_CMD) && (sp_field[CMD_LSB+:CMD_W] == CMD_RELEASE_ALL);
-  assign col_en_d = sp_cmd_enable || (col_en_q && !sp_cmd_release);
+  assign col_en_d = sp_cmd_enable || sp_cmd_transparent || (col_en_q && !sp_cmd_release);
 
   // Register batch enable and op flags
   always @(posedge clk or negedge rst_n) begin
@@ -82,16 +88,16 @@ module wm_collar_test #(
 
   // Take the held address and class values of the last read or write. They stay through idle
   // and command ops, which a clamp and the readout rely on.
-  assign col_addr_q = sp_held[WORD_ADDR_LSB+:AW];
-  assign col_x_q    = sp_held[WORD_X];
-  assign col_y_q    = sp_held[WORD_Y];
+  assign col_addr_q     = sp_held[WORD_ADDR_LSB+:AW];
+  assign col_x_q        = sp_held[WORD_X];
+  assign col_y_q        = sp_held[WORD_Y];
 
   // Gate ops while the wrapper holds the port
-  assign col_en     = col_en_q;
-  assign test_rd    = col_rd_q && !held;
-  assign test_wr    = col_wr_q && !held;
-  assign test_addr  = col_addr_q;
-  assign test_data  = ({DW{col_y_q}} & CLASS_MASK) | ({DW{col_x_q}} & ~CLASS_MASK);
+  assign col_en         = col_en_q;
+  assign test_rd        = col_rd_q && !held;
+  assign test_wr        = col_wr_q && !held;
+  assign test_addr      = col_addr_q;
+  assign col_class_data = ({DW{col_y_q}} & CLASS_MASK) | ({DW{col_x_q}} & ~CLASS_MASK);
 
   // Hold expected class values of the last read
   always @(posedge clk) begin
@@ -123,9 +129,48 @@ module wm_collar_test #(
   assign col_mismatch = (col_exp_x_q ? col_zeros_x : col_ones_x) |
       (col_exp_y_q ? col_zeros_y : col_ones_y);
 
+  // Transparent mode
+  // A transparent write stores the complement of the macro's read data, which still holds the
+  // word of the read one cycle before. A transparent read returns the parity of the raw word
+  // on the fail line and its bit 0 on the second line, in place of the compare.
+  generate
+    if (INFIELD != 0) begin : g_transparent
+      reg col_transparent_q;
+      reg col_bit0_q;
+
+      assign sp_cmd_transparent = (sp_op == OP_CMD) &&
+          (sp_field[CMD_LSB+:CMD_W] == CMD_TRANSPARENT) && (sp_field[CMD_IDX_W-1:0] == col_index);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          col_transparent_q <= 1'b0;
+        end else begin
+          col_transparent_q <= sp_cmd_transparent || (col_transparent_q && !sp_cmd_release);
+        end
+      end
+
+      assign test_data  = col_transparent_q ? ~m_dout : col_class_data;
+      assign col_fail_d = col_rdflag_q && (col_transparent_q ? dout_parity : col_mismatch);
+
+      // Leave the bit without reset, the controller samples it only for its own reads
+      always @(posedge clk) begin
+        col_bit0_q <= col_rdflag_q && col_transparent_q && m_dout[0];
+      end
+
+      assign col_bit0 = col_bit0_q;
+    end else begin : g_no_transparent
+      wire parity_unused = dout_parity;
+
+      assign sp_cmd_transparent = 1'b0;
+      assign test_data          = col_class_data;
+      assign col_fail_d         = col_rdflag_q && col_mismatch;
+      assign col_bit0           = 1'b0;
+    end
+  endgenerate
+
   // Leave the fail bit without reset, the controller samples it only for its own reads
   always @(posedge clk) begin
-    col_fail_q <= col_rdflag_q && col_mismatch;
+    col_fail_q <= col_fail_d;
   end
 
   assign col_fail = col_fail_q;

@@ -4,7 +4,8 @@ module wm_secded_dec (
     code,
     data,
     sec,
-    ded
+    ded,
+    syndrome
 );
 
   `include "wm_secded.vh"
@@ -14,6 +15,7 @@ module wm_secded_dec (
   output [SECDED_DATA_W-1:0] data;
   output sec;
   output ded;
+  output [SECDED_CHECK_W-1:0] syndrome;
 
   localparam integer NIBBLE_W = 4;
   localparam integer NIBBLE_VALUES = 1 << NIBBLE_W;
@@ -70,7 +72,8 @@ module wm_secded_dec (
 
   // Classify the error from the syndrome alone. The correctable syndromes form a constant
   // table of eight inputs, so the flags do not wait for the 72 data-bit matches.
-  assign sec = SINGLE[dec_syndrome];
-  assign ded = (|dec_syndrome) & ~sec;
+  assign sec      = SINGLE[dec_syndrome];
+  assign ded      = (|dec_syndrome) & ~sec;
+  assign syndrome = dec_syndrome;
 
 endmodule

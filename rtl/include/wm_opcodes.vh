@@ -59,6 +59,7 @@ localparam [CMD_W-1:0] CMD_NOP = 3'd0;
 localparam [CMD_W-1:0] CMD_ENABLE = 3'd1;
 localparam [CMD_W-1:0] CMD_RELEASE_ALL = 3'd2;
 localparam [CMD_W-1:0] CMD_SIGCHECK = 3'd3;
+localparam [CMD_W-1:0] CMD_TRANSPARENT = 3'd4;
 
 // March element fields
 localparam integer ELEM_W = 20;
