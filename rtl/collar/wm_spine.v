@@ -1,9 +1,10 @@
 // Cluster spine
 
 module wm_spine #(
-    parameter integer        NMEM   = 1,
-    parameter integer        AW     = 11,
-    parameter         [31:0] STAGES = 32'h0
+    parameter integer        NMEM    = 1,
+    parameter integer        AW      = 11,
+    parameter         [31:0] STAGES  = 32'h0,
+    parameter integer        INFIELD = 0
 ) (
     input                    clk,
     input                    rst_n,
@@ -14,7 +15,9 @@ module wm_spine #(
     output [NMEM*(4+AW)-1:0] tap_word,
     output [NMEM*(2+AW)-1:0] held_word,
     input  [       NMEM-1:0] col_fail,
-    output [       NMEM-1:0] ret_fail
+    output [       NMEM-1:0] ret_fail,
+    input  [       NMEM-1:0] col_bit0,
+    output [       NMEM-1:0] ret_bit0
 );
 
   `include "wm_opcodes.vh"
@@ -147,6 +150,28 @@ module wm_spine #(
       end
 
       assign ret_fail[m] = sp_ret_q[DEPTH-1];
+
+      // Return the second line of a transparent read with the same delay
+      if (INFIELD != 0) begin : g_bit0
+        reg  [DEPTH-1:0] sp_bit0_q;
+        wire [DEPTH-1:0] sp_bit0_d;
+
+        if (DEPTH == 1) begin : g_bit0_only
+          assign sp_bit0_d = col_bit0[m];
+        end else begin : g_bit0_delay
+          assign sp_bit0_d = {sp_bit0_q[DEPTH-2:0], col_bit0[m]};
+        end
+
+        always @(posedge clk) begin
+          sp_bit0_q <= sp_bit0_d;
+        end
+
+        assign ret_bit0[m] = sp_bit0_q[DEPTH-1];
+      end else begin : g_no_bit0
+        wire bit0_unused = col_bit0[m];
+
+        assign ret_bit0[m] = 1'b0;
+      end
     end
   endgenerate
 
