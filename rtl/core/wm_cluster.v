@@ -72,6 +72,7 @@ module wm_cluster (
     fc_ch_ack,
     fc_ch_rdata,
     test_active,
+    ift_keep_iso,
     func_in,
     func_out,
     macro_out,
@@ -84,6 +85,7 @@ module wm_cluster (
   parameter [31:0] STAGES = 32'h0;
   parameter integer FULL = 1;
   parameter [NMEM*32-1:0] SIGNATURES = {NMEM{32'h0}};
+  parameter integer INFIELD = 0;
 
   // Have Verilator inline this module into the core. Kept apart, two clusters with the
   // same parameters make its lint report the include-file functions of the units below as
@@ -107,6 +109,7 @@ module wm_cluster (
   localparam integer FUNC_OUT_W = wm_cl_func_out_w(SHAPE);
   localparam integer MACRO_OUT_W = wm_cl_macro_out_w(SHAPE);
   localparam integer REPAIR_W = wm_cl_repair_w(SHAPE);
+  localparam integer TRANSPARENT = (INFIELD != 0 && SHAPE != SHAPE_R32) ? 1 : 0;
 
   // Wrapper hold modes
   localparam integer HOLD_SAFE = 0;
@@ -198,6 +201,7 @@ module wm_cluster (
 
   // Memory ports
   output [NMEM-1:0] test_active;
+  input [NMEM-1:0] ift_keep_iso;
   input [NMEM*FUNC_IN_W-1:0] func_in;
   output [NMEM*FUNC_OUT_W-1:0] func_out;
   output [NMEM*MACRO_OUT_W-1:0] macro_out;
@@ -228,6 +232,7 @@ module wm_cluster (
   wire [                1:0] mode_sync;
   wire [          NPORT-1:0] clamp_upd;
   wire [           NMEM-1:0] seg_iso;
+  wire [           NMEM-1:0] keep_iso;
 
   // Wrapper
   wm_wrapper #(
@@ -350,6 +355,9 @@ module wm_cluster (
   wire [     MAX_DW-1:0] iosel_n = ~iosel;
   wire [   MAX_MEMS-1:0] ret_fail;
   wire [       NMEM-1:0] spine_ret_fail;
+  wire [   MAX_MEMS-1:0] ret_bit0;
+  wire [       NMEM-1:0] spine_ret_bit0;
+  wire [       NMEM-1:0] col_bit0;
   wire [NMEM*WORD_W-1:0] tap_word;
   wire [NMEM*(AW+2)-1:0] held_word;
   wire [       NMEM-1:0] col_fail;
@@ -518,8 +526,33 @@ module wm_cluster (
 
     if (NMEM < MAX_MEMS) begin : g_ret_pad
       assign ret_fail = {{(MAX_MEMS - NMEM) {1'b0}}, spine_ret_fail};
+      assign ret_bit0 = {{(MAX_MEMS - NMEM) {1'b0}}, spine_ret_bit0};
     end else begin : g_ret_full
       assign ret_fail = spine_ret_fail;
+      assign ret_bit0 = spine_ret_bit0;
+    end
+
+    // The controller does not take the second return line yet
+    wire [MAX_MEMS-1:0] bit0_unused = ret_bit0;
+
+    // Register the in-field keep-isolated signals once per memory for the collars, as the
+    // fuse access's isolation is
+    if (TRANSPARENT != 0) begin : g_keep
+      reg [NMEM-1:0] keep_iso_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          keep_iso_q <= {NMEM{1'b0}};
+        end else begin
+          keep_iso_q <= ift_keep_iso;
+        end
+      end
+
+      assign keep_iso = keep_iso_q;
+    end else begin : g_no_keep
+      wire [NMEM-1:0] keep_unused = ift_keep_iso;
+
+      assign keep_iso = {NMEM{1'b0}};
     end
 
     // Drop issue bits the shape does not use
@@ -533,9 +566,10 @@ module wm_cluster (
 
     // Spine
     wm_spine #(
-        .NMEM  (NMEM),
-        .AW    (AW),
-        .STAGES(STAGES)
+        .NMEM   (NMEM),
+        .AW     (AW),
+        .STAGES (STAGES),
+        .INFIELD(TRANSPARENT)
     ) u_spine (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -546,7 +580,9 @@ module wm_cluster (
         .tap_word (tap_word),
         .held_word(held_word),
         .col_fail (col_fail),
-        .ret_fail (spine_ret_fail)
+        .ret_fail (spine_ret_fail),
+        .col_bit0 (col_bit0),
+        .ret_bit0 (spine_ret_bit0)
     );
 
     // Collars of the cluster's shape
@@ -577,7 +613,9 @@ module wm_cluster (
       for (m = 0; m < NMEM; m = m + 1) begin : g_mem
         wire intest_pick = wr_intest_collar == m;
 
-        wm_collar_s72 u_collar (
+        wm_collar_s72 #(
+            .INFIELD(TRANSPARENT)
+        ) u_collar (
             .clk          (clk),
             .rst_n        (rst_n),
             .sp_word      (tap_word[m*WORD_W+:WORD_W]),
@@ -590,7 +628,9 @@ module wm_cluster (
             .hold_intest  (hold_modes_q[HOLD_INTEST]),
             .clamp_en     (clamp_upd[m*PPM+:PPM]),
             .seg_iso      (seg_iso[m]),
+            .keep_iso     (keep_iso[m]),
             .col_fail     (col_fail[m]),
+            .col_bit0     (col_bit0[m]),
             .test_active  (test_active[m]),
             .f_me         (f72_me[m]),
             .f_we         (f72_we[m]),
@@ -654,7 +694,9 @@ module wm_cluster (
       assign m128_dout = macro_in;
 
       for (m = 0; m < NMEM; m = m + 1) begin : g_mem
-        wm_collar_t128 u_collar (
+        wm_collar_t128 #(
+            .INFIELD(TRANSPARENT)
+        ) u_collar (
             .clk        (clk),
             .rst_n      (rst_n),
             .sp_word    (tap_word[m*WORD_W+:WORD_W]),
@@ -667,7 +709,9 @@ module wm_cluster (
             .hold_intest(hold_modes_q[HOLD_INTEST]),
             .clamp_en   (clamp_upd[m*PPM+:PPM]),
             .seg_iso    (seg_iso[m]),
+            .keep_iso   (keep_iso[m]),
             .col_fail   (col_fail[m]),
+            .col_bit0   (col_bit0[m]),
             .test_active(test_active[m]),
             .f_re       (f128_re[m]),
             .f_raddr    (f128_raddr[m*T128_AW+:T128_AW]),
@@ -706,7 +750,9 @@ module wm_cluster (
       assign m32_dout                              = macro_in;
 
       for (m = 0; m < NMEM; m = m + 1) begin : g_mem
-        wm_collar_s32 u_collar (
+        wm_collar_s32 #(
+            .INFIELD(TRANSPARENT)
+        ) u_collar (
             .clk        (clk),
             .rst_n      (rst_n),
             .sp_word    (tap_word[m*WORD_W+:WORD_W]),
@@ -718,7 +764,9 @@ module wm_cluster (
             .hold_clamp (hold_modes_q[HOLD_CLAMP]),
             .hold_intest(hold_modes_q[HOLD_INTEST]),
             .clamp_en   (clamp_upd[m*PPM+:PPM]),
+            .keep_iso   (keep_iso[m]),
             .col_fail   (col_fail[m]),
+            .col_bit0   (col_bit0[m]),
             .test_active(test_active[m]),
             .f_me       (f32_me[m]),
             .f_we       (f32_we[m]),
@@ -735,7 +783,7 @@ module wm_cluster (
 
     // ROM collars, checked against their expected signatures
     if (SHAPE == SHAPE_R32) begin : g_r32
-      wire [       NMEM-1:0] iso_unused = seg_iso;
+      wire [       NMEM-1:0] iso_unused = seg_iso | keep_iso;
       wire [         DW-1:0] iosel_n_unused = iosel_n[DW-1:0];
       wire [       NMEM-1:0] fr32_me;
       wire [NMEM*R32_AW-1:0] fr32_addr;
@@ -750,6 +798,7 @@ module wm_cluster (
       assign func_out             = fr32_rdata;
       assign macro_out            = {mr32_addr, mr32_cken, mr32_me};
       assign mr32_dout            = macro_in;
+      assign col_bit0             = {NMEM{1'b0}};
 
       for (m = 0; m < NMEM; m = m + 1) begin : g_mem
         wm_collar_r32 #(

@@ -515,6 +515,7 @@ module wm_mbist_core (
             .fc_ch_ack           (fc_ch_ack[c]),
             .fc_ch_rdata         (fc_ch_rdata[c*SEG_MAX_W+:SEG_MAX_W]),
             .test_active         (test_active[FIRST+:NMEM]),
+            .ift_keep_iso        ({NMEM{1'b0}}),
             .func_in             (func_in),
             .func_out            (func_out),
             .macro_out           (macro_out),
