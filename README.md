@@ -365,7 +365,8 @@ Each line gives an open point and its reason.
   blocks past 40,000 cells, because a die sized for the 17,358 pins of the
   Full default places the collars far from their memories' pins. Both reduced
   layouts with the ROM cluster ran on the RTL before the end-of-run decision
-  for programs that end in a pause (a few gates of the engine, no flop), the
+  for programs that end in pauses and the resets of the engine's op index,
+  pause counters and last-element flags, the
   Full one in 58 min and the Lean one in 40 min with six OpenROAD threads. The
   first Lean layout ended with one metal spacing violation on M5 between `clk`
   and `m128_din[28]`, whose pins the pin placer had put one track apart, inside
@@ -383,16 +384,12 @@ Each line gives an open point and its reason.
   stayed unknown in a gate-level run from X with these cells (bit 0 of a
   controller's fetch pointer and of its lag counter's op index), because the
   mapping built their loads with the flop's own output on two paths, 0 in
-  silicon but X in a four-valued simulation. Both now have a reset.
-- The engine's op index and pause counters still have a synchronous clear and
-  no reset, against the rule that every counter or index that sequences a
-  state machine or decides when something ends is reset. Neither is read
-  before its clear, and the flattened netlists pass `make gls`, but another
-  mapping may again build the clear with the flop's own output on two paths.
-  Every other such counter has an asynchronous reset. The flops below keep a
-  synchronous load without a reset, because the area rules leave address,
-  payload and signature fields and fields whose valid bit is reset without
-  one. None of them is read before its load.
+  silicon but X in a four-valued simulation. Both now have a reset, and so do
+  the engine's op index, its pause counters and its flags that mark the
+  program's last element. The flops below keep a synchronous load without a
+  reset, because the area rules leave address, payload and signature fields
+  and fields whose valid bit is reset without one. None of them is read before
+  its load.
 
   | flops | rule |
   |---|---|
@@ -402,11 +399,6 @@ Each line gives an open point and its reason.
   | BIRA spare counts left after the must-repair lines, accepted spares, crossing and superseded flags | read only in analysis states after a start, or under `bira_ok`, both reset |
   | scheduler candidate index and weight | valid bit `cand_valid_q` reset |
 
-- A user program that ends in two or more pause elements ends ABORTED when
-  the controller sees a stop in any of them but the last, even long after its
-  last op. The engine decides by the rule of the specification only in the
-  final element, because it cannot tell that only pauses follow. A program
-  that ends in one pause element follows the rule.
 - The timing of the default builds in `make synth` is read with ideal clocks
   and wires that add no load, so hold is checked before clock tree synthesis
   and the clock tree's insertion delay is not in the setup figures. Before
