@@ -21,6 +21,7 @@ module wm_lag #(
     output [     2:0] lag_op,
     output [  AW-1:0] lag_addr,
     output [NMEM-1:0] lag_fail_map,
+    output            lag_slot,
     output            lag_ahead
 );
 
@@ -136,6 +137,7 @@ module wm_lag #(
   assign lag_elem     = lag_elem_q;
   assign lag_op       = lag_op_q;
   assign lag_fail_map = ret_fail & eng_mask & {NMEM{lag_read_now_q}};
+  assign lag_slot     = lag_read_now_q;
 
   // Flag an op issued in the last MAXS cycles, which can still be ahead of the farthest collar
   generate
