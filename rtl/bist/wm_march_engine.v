@@ -20,6 +20,7 @@ module wm_march_engine #(
     input             eng_keep,
     input             eng_cmd_only,
     input             eng_skip_walk,
+    input             eng_transparent,
     input             eng_stop_req,
     input             eng_fill_stop,
     input             eng_ahead,
@@ -372,14 +373,15 @@ module wm_march_engine #(
   reg  [      AW-1:0] eng_cmd_addr;
 
   always @(*) begin
-    eng_walk_mask                = {MAX_MEMS{1'b0}};
-    eng_walk_mask[NMEM-1:0]      = eng_mask_q;
+    eng_walk_mask = {MAX_MEMS{1'b0}};
+    eng_walk_mask[NMEM-1:0] = eng_mask_q;
 
-    eng_cmd_addr                 = {AW{1'b0}};
-    eng_cmd_addr[CMD_LSB+:CMD_W] = eng_in_release ? CMD_RELEASE_ALL : CMD_ENABLE;
-    eng_cmd_addr[CMD_IDX_W-1:0]  = eng_walk_idx;
+    eng_cmd_addr = {AW{1'b0}};
+    eng_cmd_addr[CMD_LSB+:CMD_W] = eng_in_release ? CMD_RELEASE_ALL :
+        (eng_transparent ? CMD_TRANSPARENT : CMD_ENABLE);
+    eng_cmd_addr[CMD_IDX_W-1:0] = eng_walk_idx;
 
-    eng_op_d                     = OP_IDLE;
+    eng_op_d = OP_IDLE;
     if (eng_issue) eng_op_d = eng_cur_write ? OP_WRITE : OP_READ;
     else if (eng_walking && !eng_halt && eng_walk_mask[eng_walk_idx]) eng_op_d = OP_CMD;
     else if (eng_in_release) eng_op_d = OP_CMD;
