@@ -38,6 +38,7 @@ module wm_ctrl (
     sp_y,
     iosel,
     ret_fail,
+    ret_bit0,
     fifo_pop,
     diag_head,
     diag_head_valid,
@@ -83,18 +84,32 @@ module wm_ctrl (
     ch_ack,
     ch_rdata,
     repair_report,
-    repair_status
+    repair_status,
+    ift_launch,
+    ift_mem,
+    ift_stop,
+    ift_ret_valid,
+    ift_ret_elem,
+    ift_ret_parity,
+    ift_ret_bit0,
+    ift_dirty,
+    ift_end,
+    ift_early,
+    ift_held,
+    ift_rom_fail
 );
 
   parameter integer SHAPE = 0;
   parameter integer NMEM = 1;
   parameter integer MAXS = 1;
   parameter integer REPAIR = 0;
+  parameter integer INFIELD = 0;
 
   `include "wm_shapes.vh"
   `include "wm_opcodes.vh"
   `include "wm_regmap.vh"
   `include "wm_repair.vh"
+  `include "wm_infield.vh"
 
   input clk;
   input rst_n;
@@ -133,6 +148,7 @@ module wm_ctrl (
   output sp_y;
   output [MAX_DW-1:0] iosel;
   input [MAX_MEMS-1:0] ret_fail;
+  input [MAX_MEMS-1:0] ret_bit0;
   input fifo_pop;
   output [STOP_AT_W-1:0] diag_head;
   output diag_head_valid;
@@ -179,10 +195,23 @@ module wm_ctrl (
   input [SEG_MAX_W-1:0] ch_rdata;
   output repair_report;
   output [RSTAT_W-1:0] repair_status;
+  input ift_launch;
+  input [CMD_IDX_W-1:0] ift_mem;
+  input ift_stop;
+  output ift_ret_valid;
+  output [ELEM_IDX_W-1:0] ift_ret_elem;
+  output ift_ret_parity;
+  output ift_ret_bit0;
+  output ift_dirty;
+  output ift_end;
+  output ift_early;
+  output ift_held;
+  output ift_rom_fail;
 
   localparam integer AW = wm_shape_aw(SHAPE);
   localparam integer IS_ROM = (SHAPE == SHAPE_R32) ? 1 : 0;
   localparam integer HAS_REPAIR = (REPAIR != 0 && IS_ROM == 0) ? 1 : 0;
+  localparam integer TRANSPARENT = (INFIELD != 0 && IS_ROM == 0) ? 1 : 0;
 
   // Fix the order and background of a ROM controller, the register map refuses others
   wire [ORDER_W-1:0] ctrl_order;
@@ -203,17 +232,40 @@ module wm_ctrl (
   // Narrow the collar vectors to the cluster
   reg [NMEM-1:0] ctrl_batch_mask;
   reg [NMEM-1:0] ctrl_ret_fail;
+  reg [NMEM-1:0] ctrl_ret_bit0;
 
   always @(*) begin
     ctrl_batch_mask = batch_mask[NMEM-1:0];
     ctrl_ret_fail   = ret_fail[NMEM-1:0];
+    ctrl_ret_bit0   = ret_bit0[NMEM-1:0];
   end
 
   generate
     if (NMEM < MAX_MEMS) begin : g_narrow
-      wire ctrl_unused_bits = |{batch_mask[MAX_MEMS-1:NMEM], ret_fail[MAX_MEMS-1:NMEM]};
+      wire ctrl_unused_bits = |{batch_mask[MAX_MEMS-1:NMEM], ret_fail[MAX_MEMS-1:NMEM],
+          ret_bit0[MAX_MEMS-1:NMEM]};
     end
   endgenerate
+
+  // In-field batch controls, constant 0 in a build without in-field test
+  wire                  ift_go;
+  wire                  ift_active;
+  wire                  ift_halt;
+  wire                  ift_transparent;
+  wire [      NMEM-1:0] ift_mask;
+  wire                  ift_mode = ift_go | ift_active;
+
+  // Fix the settings of an in-field batch
+  wire [    ALGO_W-1:0] run_algo = ift_mode ? ALGO_MATS_PLUS : cfg_algo;
+  wire [   ORDER_W-1:0] run_order = ift_mode ? ORDER_FAST_ROW : ctrl_order;
+  wire [      BG_W-1:0] run_bg = ift_mode ? BG_SOLID : ctrl_bg;
+  wire                  run_stop_at_en = cfg_stop_at_en & ~ift_mode;
+
+  // Fetch port of the engine, served locally for transparent March C-
+  wire                  eng_fetch_req;
+  wire                  eng_fetch_gnt;
+  wire                  eng_fetch_valid;
+  wire [    ELEM_W-1:0] eng_fetch_data;
 
   // March engine
   wire                  eng_fill_stop;
@@ -243,7 +295,12 @@ module wm_ctrl (
   wire                  seq_eng_halt;
   wire [MAX_GROUPS-1:0] seq_iosel_group;
   wire [IO_GROUP_W-1:0] seq_iosel_bit;
-  wire                  eng_start = batch_start | seq_eng_start;
+  wire                  eng_start = batch_start | seq_eng_start | ift_go;
+
+  // Choose the engine's start mask and stop
+  wire [      NMEM-1:0] eng_run_mask = seq_busy ? seq_eng_mask : ctrl_batch_mask;
+  wire [      NMEM-1:0] eng_batch_mask = ift_go ? ift_mask : eng_run_mask;
+  wire                  eng_stop_req = abort | hold | seq_eng_halt | ift_halt;
 
   wm_march_engine #(
       .SHAPE(SHAPE),
@@ -253,26 +310,27 @@ module wm_ctrl (
   ) u_engine (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cfg_algo       (cfg_algo),
-      .cfg_order      (ctrl_order),
-      .cfg_bg         (ctrl_bg),
-      .cfg_stop_at_en (cfg_stop_at_en & ~seq_busy),
+      .cfg_algo       (run_algo),
+      .cfg_order      (run_order),
+      .cfg_bg         (run_bg),
+      .cfg_stop_at_en (run_stop_at_en & ~seq_busy),
       .cfg_pause_shift(cfg_pause_shift),
       .cfg_pause      (cfg_pause),
       .cfg_stop_at    (cfg_stop_at),
       .batch_start    (eng_start),
-      .batch_mask     (seq_busy ? seq_eng_mask : ctrl_batch_mask),
+      .batch_mask     (eng_batch_mask),
       .eng_keep       (seq_eng_keep),
       .eng_cmd_only   (seq_eng_cmd_only),
       .eng_skip_walk  (seq_eng_skip_walk),
-      .eng_stop_req   (abort | hold | seq_eng_halt),
+      .eng_transparent(ift_transparent),
+      .eng_stop_req   (eng_stop_req),
       .eng_fill_stop  (eng_fill_stop),
       .eng_ahead      (lag_ahead),
-      .fetch_req      (fetch_req),
+      .fetch_req      (eng_fetch_req),
       .fetch_addr     (fetch_addr),
-      .fetch_gnt      (fetch_gnt),
-      .fetch_valid    (fetch_valid),
-      .fetch_data     (fetch_data),
+      .fetch_gnt      (eng_fetch_gnt),
+      .fetch_valid    (eng_fetch_valid),
+      .fetch_data     (eng_fetch_data),
       .eng_op         (eng_op),
       .eng_addr       (eng_addr),
       .eng_x          (sp_x),
@@ -295,6 +353,7 @@ module wm_ctrl (
   wire [     2:0] lag_op;
   wire [  AW-1:0] lag_addr;
   wire [NMEM-1:0] lag_fail_map;
+  wire            lag_slot;
 
   wm_lag #(
       .SHAPE(SHAPE),
@@ -305,7 +364,7 @@ module wm_ctrl (
       .clk         (clk),
       .rst_n       (rst_n),
       .batch_start (eng_start),
-      .cfg_order   (ctrl_order),
+      .cfg_order   (run_order),
       .eng_op      (eng_op),
       .eng_check   (eng_check),
       .eng_elem    (eng_elem),
@@ -317,6 +376,7 @@ module wm_ctrl (
       .lag_op      (lag_op),
       .lag_addr    (lag_addr),
       .lag_fail_map(lag_fail_map),
+      .lag_slot    (lag_slot),
       .lag_ahead   (lag_ahead)
   );
 
@@ -349,7 +409,7 @@ module wm_ctrl (
       .lag_elem        (lag_elem),
       .lag_op          (lag_op),
       .lag_addr        (lag_addr),
-      .lag_fail_map    (ctrl_lag_fail & {NMEM{~seq_busy}}),
+      .lag_fail_map    (ctrl_lag_fail & {NMEM{~seq_busy & ~ift_active}}),
       .ret_fail        (ctrl_ret_fail),
       .eng_stopped     (eng_stopped),
       .diag_fill_stop  (eng_fill_stop),
@@ -379,7 +439,7 @@ module wm_ctrl (
   // The batch start clears the fail map before any read of the batch returns
   always @(posedge clk) begin
     if (batch_start && !eng_busy) ctrl_fail_q <= {NMEM{1'b0}};
-    else if (!seq_busy) ctrl_fail_q <= ctrl_fail_q | ctrl_lag_fail;
+    else if (!seq_busy && !ift_active) ctrl_fail_q <= ctrl_fail_q | ctrl_lag_fail;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -405,7 +465,7 @@ module wm_ctrl (
   // Repair the failing memories of a checked batch
   wire seq_done;
   wire seq_aborted;
-  wire ctrl_checked = eng_done & ~seq_busy;
+  wire ctrl_checked = eng_done & ~seq_busy & ~ift_active;
   wire ctrl_repair_next;
 
   generate
@@ -515,6 +575,173 @@ module wm_ctrl (
     end
   endgenerate
 
+  // In-field batch
+  generate
+    if (INFIELD != 0) begin : g_ift
+      localparam integer LAST_TEST_ELEM = TMC_ELEMS - 2;
+      localparam integer SECOND_HALF_ELEM = TMC_FIRST_TEST + 2;
+      localparam [ELEM_IDX_W-1:0] FIRST_TEST = TMC_FIRST_TEST[ELEM_IDX_W-1:0];
+      localparam [ELEM_IDX_W-1:0] LAST_TEST = LAST_TEST_ELEM[ELEM_IDX_W-1:0];
+      localparam [ELEM_IDX_W-1:0] SECOND_HALF = SECOND_HALF_ELEM[ELEM_IDX_W-1:0];
+      localparam [2:0] SINCE_MAX = 3'd7;
+      localparam [2:0] DIRTY_LAST = MAXS[2:0] - 1'b1;
+
+      reg       ift_active_q;
+      reg       ift_armed_q;
+      reg       ift_held_q;
+      reg       ift_rom_fail_q;
+      reg       ift_wrote_q;
+      reg [2:0] ift_since_q;
+
+      // Decode the memory under test
+      genvar mem;
+      for (mem = 0; mem < NMEM; mem = mem + 1) begin : g_mask
+        localparam [CMD_IDX_W-1:0] INDEX = mem;
+
+        assign ift_mask[mem] = ift_mem == INDEX;
+      end
+
+      // Hold a stop in the test pass to the end of element 6 or 8
+      // Both leave every word original, so the stop waits there. A stop first seen in element
+      // 5 or 6 arms the halt at element 7.
+      wire ift_in_test = (TRANSPARENT != 0) && eng_elem >= FIRST_TEST && eng_elem <= LAST_TEST;
+      wire ift_run_on = ift_in_test & ~(ift_armed_q & eng_elem >= SECOND_HALF);
+
+      // A stop after the last op lets the batch run to its end, so the drain ignores it
+      assign ift_halt = ift_active_q & ift_stop & ~ift_run_on & (eng_state != CST_DRAIN);
+
+      // Track the writes of the test pass
+      wire ift_write_now = ift_active_q & (eng_op == OP_WRITE);
+      wire ift_more_writes = ift_in_test & (eng_state == CST_RUN) & ~ift_halt;
+      wire ift_recent = ift_write_now | ift_more_writes | (ift_since_q <= DIRTY_LAST);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ift_active_q   <= 1'b0;
+          ift_armed_q    <= 1'b0;
+          ift_held_q     <= 1'b0;
+          ift_rom_fail_q <= 1'b0;
+          ift_wrote_q    <= 1'b0;
+          ift_since_q    <= SINCE_MAX;
+        end else if (ift_launch) begin
+          ift_active_q   <= 1'b1;
+          ift_armed_q    <= 1'b0;
+          ift_held_q     <= 1'b0;
+          ift_rom_fail_q <= 1'b0;
+          ift_wrote_q    <= 1'b0;
+          ift_since_q    <= SINCE_MAX;
+        end else begin
+          if (eng_done) ift_active_q <= 1'b0;
+          if (ift_active_q && ift_stop && ift_in_test && eng_elem < SECOND_HALF)
+            ift_armed_q <= 1'b1;
+
+          // the first cause of an early end decides
+          if (ift_active_q && hold && !ift_stop) ift_held_q <= 1'b1;
+          if (ift_active_q && |ctrl_lag_fail) ift_rom_fail_q <= 1'b1;
+
+          if (ift_write_now) ift_wrote_q <= 1'b1;
+          if (ift_write_now) ift_since_q <= 3'd1;
+          else if (ift_since_q != SINCE_MAX) ift_since_q <= ift_since_q + 1'b1;
+        end
+      end
+
+      // Register each returning read slot for the sequencer
+      reg                   ift_ret_valid_q;
+      reg  [ELEM_IDX_W-1:0] ift_ret_elem_q;
+      reg                   ift_ret_parity_q;
+      reg                   ift_ret_bit0_q;
+      wire                  ift_slot = (TRANSPARENT != 0) & ift_active_q & lag_slot;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ift_ret_valid_q  <= 1'b0;
+          ift_ret_elem_q   <= {ELEM_IDX_W{1'b0}};
+          ift_ret_parity_q <= 1'b0;
+          ift_ret_bit0_q   <= 1'b0;
+        end else begin
+          ift_ret_valid_q  <= ift_slot;
+          ift_ret_elem_q   <= {ELEM_IDX_W{ift_slot}} & lag_elem;
+          ift_ret_parity_q <= ift_slot & |(ctrl_ret_fail & eng_mask);
+          ift_ret_bit0_q   <= ift_slot & |(ctrl_ret_bit0 & eng_mask);
+        end
+      end
+
+      assign ift_go          = ift_launch;
+      assign ift_active      = ift_active_q;
+      assign ift_transparent = (TRANSPARENT != 0) & ift_active_q;
+      assign ift_ret_valid   = ift_ret_valid_q;
+      assign ift_ret_elem    = ift_ret_elem_q;
+      assign ift_ret_parity  = ift_ret_parity_q;
+      assign ift_ret_bit0    = ift_ret_bit0_q;
+      assign ift_dirty       = (TRANSPARENT != 0) & (ift_wrote_q | ift_write_now) & ift_recent;
+      assign ift_end         = ift_active_q & eng_done;
+      assign ift_early       = ift_end & eng_early;
+      assign ift_held        = ift_end & eng_early & ift_held_q;
+      assign ift_rom_fail    = (IS_ROM != 0) & ift_end & ift_rom_fail_q;
+
+      // Serve transparent March C- from the include, one element per fetch
+      // The engine latches the word in the high phase after the fetch edge, when the count has
+      // already stepped, so the word of the fetch is the one before the count.
+      if (TRANSPARENT != 0) begin : g_tmc
+        reg     [       3:0] tmc_count_q;
+        reg                  tmc_valid_q;
+        reg     [ELEM_W-1:0] tmc_word;
+        wire    [       3:0] tmc_index = tmc_count_q - 1'b1;
+        wire                 tmc_take = ift_active_q & eng_fetch_req;
+        integer              elem;
+
+        always @(*) begin
+          tmc_word = TMC_PROGRAM[ELEM_W-1:0];
+          for (elem = 0; elem < TMC_ELEMS; elem = elem + 1) begin
+            if (tmc_index == elem[3:0]) tmc_word = TMC_PROGRAM[elem*ELEM_W+:ELEM_W];
+          end
+        end
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            tmc_count_q <= 4'd0;
+            tmc_valid_q <= 1'b0;
+          end else begin
+            if (ift_launch) tmc_count_q <= 4'd0;
+            else if (tmc_take) tmc_count_q <= tmc_count_q + 1'b1;
+            tmc_valid_q <= tmc_take;
+          end
+        end
+
+        assign fetch_req       = eng_fetch_req & ~ift_active_q;
+        assign eng_fetch_gnt   = ift_active_q | fetch_gnt;
+        assign eng_fetch_valid = ift_active_q ? tmc_valid_q : fetch_valid;
+        assign eng_fetch_data  = ift_active_q ? tmc_word : fetch_data;
+      end else begin : g_store
+        assign fetch_req       = eng_fetch_req;
+        assign eng_fetch_gnt   = fetch_gnt;
+        assign eng_fetch_valid = fetch_valid;
+        assign eng_fetch_data  = fetch_data;
+      end
+    end else begin : g_no_ift
+      wire ift_unused = |{ift_launch, ift_mem, ift_stop, ctrl_ret_bit0, lag_slot};
+
+      assign ift_go          = 1'b0;
+      assign ift_active      = 1'b0;
+      assign ift_halt        = 1'b0;
+      assign ift_transparent = 1'b0;
+      assign ift_mask        = {NMEM{1'b0}};
+      assign ift_ret_valid   = 1'b0;
+      assign ift_ret_elem    = {ELEM_IDX_W{1'b0}};
+      assign ift_ret_parity  = 1'b0;
+      assign ift_ret_bit0    = 1'b0;
+      assign ift_dirty       = 1'b0;
+      assign ift_end         = 1'b0;
+      assign ift_early       = 1'b0;
+      assign ift_held        = 1'b0;
+      assign ift_rom_fail    = 1'b0;
+      assign fetch_req       = eng_fetch_req;
+      assign eng_fetch_gnt   = fetch_gnt;
+      assign eng_fetch_valid = fetch_valid;
+      assign eng_fetch_data  = fetch_data;
+    end
+  endgenerate
+
   // Form the I/O select from its group and bit halves
   wire    [MAX_GROUPS-1:0] ctrl_iosel_group = diag_iosel_group & seq_iosel_group;
   wire    [IO_GROUP_W-1:0] ctrl_iosel_bit = diag_iosel_bit & seq_iosel_bit;
@@ -539,8 +766,8 @@ module wm_ctrl (
   assign sp_addr       = ctrl_addr_ext;
   assign batch_done    = (ctrl_checked & ~ctrl_repair_next) | seq_done;
   assign batch_checked = ctrl_checked & ctrl_repair_next;
-  assign batch_fail    = ctrl_fail_ext;
-  assign batch_early   = eng_early | seq_aborted;
+  assign batch_fail    = ctrl_fail_ext & {MAX_MEMS{~ift_active}};
+  assign batch_early   = (eng_early | seq_aborted) & ~ift_active;
   assign busy          = eng_busy | seq_busy;
   assign state         = seq_busy ? CST_REPAIR : eng_state;
   assign element       = eng_elem;

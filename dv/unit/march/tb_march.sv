@@ -172,6 +172,7 @@ module tb_march_lane #(
       .sp_y            (sp_y),
       .iosel           (iosel),
       .ret_fail        (ret_fail),
+      .ret_bit0        ('0),
       .fifo_pop        (fifo_pop),
       .diag_head       (diag_head),
       .diag_head_valid (diag_head_valid),
@@ -217,7 +218,19 @@ module tb_march_lane #(
       .ch_ack          (1'b0),
       .ch_rdata        ('0),
       .repair_report   (),
-      .repair_status   ()
+      .repair_status   (),
+      .ift_launch      (1'b0),
+      .ift_mem         (4'd0),
+      .ift_stop        (1'b0),
+      .ift_ret_valid   (),
+      .ift_ret_elem    (),
+      .ift_ret_parity  (),
+      .ift_ret_bit0    (),
+      .ift_dirty       (),
+      .ift_end         (),
+      .ift_early       (),
+      .ift_held        (),
+      .ift_rom_fail    ()
   );
 
   // Random numbers from a fixed seed

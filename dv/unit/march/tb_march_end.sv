@@ -198,6 +198,7 @@ module tb_march_end_lane
       .sp_y            (),
       .iosel           (),
       .ret_fail        (ret_fail),
+      .ret_bit0        ('0),
       .fifo_pop        (1'b0),
       .diag_head       (),
       .diag_head_valid (),
@@ -243,7 +244,19 @@ module tb_march_end_lane
       .ch_ack          (1'b0),
       .ch_rdata        ('0),
       .repair_report   (),
-      .repair_status   ()
+      .repair_status   (),
+      .ift_launch      (1'b0),
+      .ift_mem         (4'd0),
+      .ift_stop        (1'b0),
+      .ift_ret_valid   (),
+      .ift_ret_elem    (),
+      .ift_ret_parity  (),
+      .ift_ret_bit0    (),
+      .ift_dirty       (),
+      .ift_end         (),
+      .ift_early       (),
+      .ift_held        (),
+      .ift_rom_fail    ()
   );
 
   // Random numbers from a fixed seed
