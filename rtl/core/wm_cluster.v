@@ -73,6 +73,18 @@ module wm_cluster (
     fc_ch_rdata,
     test_active,
     ift_keep_iso,
+    ift_launch,
+    ift_mem,
+    ift_stop,
+    ift_ret_valid,
+    ift_ret_elem,
+    ift_ret_parity,
+    ift_ret_bit0,
+    ift_dirty,
+    ift_end,
+    ift_early,
+    ift_held,
+    ift_rom_fail,
     func_in,
     func_out,
     macro_out,
@@ -202,6 +214,20 @@ module wm_cluster (
   // Memory ports
   output [NMEM-1:0] test_active;
   input [NMEM-1:0] ift_keep_iso;
+
+  // In-field batch of the controller
+  input ift_launch;
+  input [CMD_IDX_W-1:0] ift_mem;
+  input ift_stop;
+  output ift_ret_valid;
+  output [ELEM_IDX_W-1:0] ift_ret_elem;
+  output ift_ret_parity;
+  output ift_ret_bit0;
+  output ift_dirty;
+  output ift_end;
+  output ift_early;
+  output ift_held;
+  output ift_rom_fail;
   input [NMEM*FUNC_IN_W-1:0] func_in;
   output [NMEM*FUNC_OUT_W-1:0] func_out;
   output [NMEM*MACRO_OUT_W-1:0] macro_out;
@@ -385,10 +411,11 @@ module wm_cluster (
   wire [ MAX_SPARES-1:0] an_super_mask;
 
   wm_ctrl #(
-      .SHAPE (SHAPE),
-      .NMEM  (NMEM),
-      .MAXS  (MAXS),
-      .REPAIR(REPAIR)
+      .SHAPE  (SHAPE),
+      .NMEM   (NMEM),
+      .MAXS   (MAXS),
+      .REPAIR (REPAIR),
+      .INFIELD(INFIELD)
   ) u_ctrl (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -427,6 +454,7 @@ module wm_cluster (
       .sp_y            (sp_y),
       .iosel           (iosel),
       .ret_fail        (ret_fail),
+      .ret_bit0        (ret_bit0),
       .fifo_pop        (ctrl_fifo_pop),
       .diag_head       (ctrl_diag_head),
       .diag_head_valid (ctrl_diag_head_valid),
@@ -472,7 +500,19 @@ module wm_cluster (
       .ch_ack          (ctrl_ch_ack),
       .ch_rdata        (ctrl_ch_rdata),
       .repair_report   (ctrl_repair_report),
-      .repair_status   (ctrl_repair_status)
+      .repair_status   (ctrl_repair_status),
+      .ift_launch      (ift_launch),
+      .ift_mem         (ift_mem),
+      .ift_stop        (ift_stop),
+      .ift_ret_valid   (ift_ret_valid),
+      .ift_ret_elem    (ift_ret_elem),
+      .ift_ret_parity  (ift_ret_parity),
+      .ift_ret_bit0    (ift_ret_bit0),
+      .ift_dirty       (ift_dirty),
+      .ift_end         (ift_end),
+      .ift_early       (ift_early),
+      .ift_held        (ift_held),
+      .ift_rom_fail    (ift_rom_fail)
   );
 
   generate
@@ -531,9 +571,6 @@ module wm_cluster (
       assign ret_fail = spine_ret_fail;
       assign ret_bit0 = spine_ret_bit0;
     end
-
-    // The controller does not take the second return line yet
-    wire [MAX_MEMS-1:0] bit0_unused = ret_bit0;
 
     // Register the in-field keep-isolated signals once per memory for the collars, as the
     // fuse access's isolation is

@@ -427,6 +427,19 @@ module wm_mbist_core (
   wire [              IFT_COUNT_W-1:0] ift_count;
   wire                                 ift_fail_evt;
   wire                                 ift_other_evt;
+  wire [                       NM-1:0] ift_keep_iso;
+  wire [                       NC-1:0] ctrl_ift_launch;
+  wire [                CMD_IDX_W-1:0] ctrl_ift_mem;
+  wire [                       NC-1:0] ctrl_ift_stop;
+  wire [                       NC-1:0] ctrl_ift_ret_valid;
+  wire [            NC*ELEM_IDX_W-1:0] ctrl_ift_ret_elem;
+  wire [                       NC-1:0] ctrl_ift_ret_parity;
+  wire [                       NC-1:0] ctrl_ift_ret_bit0;
+  wire [                       NC-1:0] ctrl_ift_dirty;
+  wire [                       NC-1:0] ctrl_ift_end;
+  wire [                       NC-1:0] ctrl_ift_early;
+  wire [                       NC-1:0] ctrl_ift_held;
+  wire [                       NC-1:0] ctrl_ift_rom_fail;
 
   // Program store fetch ports, four controllers wide
   wire                                 ps_we;
@@ -467,7 +480,8 @@ module wm_mbist_core (
             .NMEM      (NMEM),
             .STAGES    (CL_STAGES[c*CL_STAGES_W+:CL_STAGES_W]),
             .FULL      (FULL),
-            .SIGNATURES(ROM_SIGNATURE[FIRST*R32_DW+:NMEM*R32_DW])
+            .SIGNATURES(ROM_SIGNATURE[FIRST*R32_DW+:NMEM*R32_DW]),
+            .INFIELD   (INFIELD)
         ) u_cluster (
             .clk                 (clk),
             .rst_n               (srst_n),
@@ -540,7 +554,19 @@ module wm_mbist_core (
             .fc_ch_ack           (fc_ch_ack[c]),
             .fc_ch_rdata         (fc_ch_rdata[c*SEG_MAX_W+:SEG_MAX_W]),
             .test_active         (test_active[FIRST+:NMEM]),
-            .ift_keep_iso        ({NMEM{1'b0}}),
+            .ift_keep_iso        (ift_keep_iso[FIRST+:NMEM]),
+            .ift_launch          (ctrl_ift_launch[c]),
+            .ift_mem             (ctrl_ift_mem),
+            .ift_stop            (ctrl_ift_stop[c]),
+            .ift_ret_valid       (ctrl_ift_ret_valid[c]),
+            .ift_ret_elem        (ctrl_ift_ret_elem[c*ELEM_IDX_W+:ELEM_IDX_W]),
+            .ift_ret_parity      (ctrl_ift_ret_parity[c]),
+            .ift_ret_bit0        (ctrl_ift_ret_bit0[c]),
+            .ift_dirty           (ctrl_ift_dirty[c]),
+            .ift_end             (ctrl_ift_end[c]),
+            .ift_early           (ctrl_ift_early[c]),
+            .ift_held            (ctrl_ift_held[c]),
+            .ift_rom_fail        (ctrl_ift_rom_fail[c]),
             .func_in             (func_in),
             .func_out            (func_out),
             .macro_out           (macro_out),
@@ -894,20 +920,6 @@ module wm_mbist_core (
   // In-field sequencer
   generate
     if (INFIELD != 0) begin : g_infield
-      wire [           NM-1:0] ift_keep_iso;
-      wire [           NC-1:0] ctrl_ift_launch;
-      wire [    CMD_IDX_W-1:0] ctrl_ift_mem;
-      wire [           NC-1:0] ctrl_ift_stop;
-      wire [           NC-1:0] ctrl_ift_ret_valid;
-      wire [NC*ELEM_IDX_W-1:0] ctrl_ift_ret_elem;
-      wire [           NC-1:0] ctrl_ift_ret_parity;
-      wire [           NC-1:0] ctrl_ift_ret_bit0;
-      wire [           NC-1:0] ctrl_ift_dirty;
-      wire [           NC-1:0] ctrl_ift_end;
-      wire [           NC-1:0] ctrl_ift_early;
-      wire [           NC-1:0] ctrl_ift_held;
-      wire [           NC-1:0] ctrl_ift_rom_fail;
-
       wm_infield_seq #(
           .NC      (NC),
           .NM      (NM),
@@ -952,34 +964,25 @@ module wm_mbist_core (
           .ctrl_ift_held      (ctrl_ift_held),
           .ctrl_ift_rom_fail  (ctrl_ift_rom_fail)
       );
-
-      // Controller side of the interface, until the clusters carry it
-      // The controllers and clusters do not have these ports yet. An in-field batch is then
-      // never launched and never ends, so a taken test waits in its run state.
-      wire ift_cluster_unused = |{ift_keep_iso, ctrl_ift_launch, ctrl_ift_mem, ctrl_ift_stop};
-
-      assign ctrl_ift_ret_valid  = {NC{1'b0}};
-      assign ctrl_ift_ret_elem   = {(NC * ELEM_IDX_W) {1'b0}};
-      assign ctrl_ift_ret_parity = {NC{1'b0}};
-      assign ctrl_ift_ret_bit0   = {NC{1'b0}};
-      assign ctrl_ift_dirty      = {NC{1'b0}};
-      assign ctrl_ift_end        = {NC{1'b0}};
-      assign ctrl_ift_early      = {NC{1'b0}};
-      assign ctrl_ift_held       = {NC{1'b0}};
-      assign ctrl_ift_rom_fail   = {NC{1'b0}};
     end else begin : g_no_infield
       wire ift_unused = |{ift_gnt, cfg_ift_enable, cfg_ift_period, cfg_ift_wait, cfg_ift_elig,
-          ift_restart, ift_kick, ift_loss_ack, ift_take};
+          ift_restart, ift_kick, ift_loss_ack, ift_take, ctrl_ift_ret_valid, ctrl_ift_ret_elem,
+          ctrl_ift_ret_parity, ctrl_ift_ret_bit0, ctrl_ift_dirty, ctrl_ift_end, ctrl_ift_early,
+          ctrl_ift_held, ctrl_ift_rom_fail};
 
-      assign ift_req       = 1'b0;
-      assign ift_want      = 1'b0;
-      assign ift_busy      = 1'b0;
-      assign ift_lost      = 1'b0;
-      assign ift_outcome   = {IFT_OUT_W{1'b0}};
-      assign ift_memory    = {MEM_IDX_W{1'b0}};
-      assign ift_count     = {IFT_COUNT_W{1'b0}};
-      assign ift_fail_evt  = 1'b0;
-      assign ift_other_evt = 1'b0;
+      assign ift_req         = 1'b0;
+      assign ift_want        = 1'b0;
+      assign ift_busy        = 1'b0;
+      assign ift_lost        = 1'b0;
+      assign ift_outcome     = {IFT_OUT_W{1'b0}};
+      assign ift_memory      = {MEM_IDX_W{1'b0}};
+      assign ift_count       = {IFT_COUNT_W{1'b0}};
+      assign ift_fail_evt    = 1'b0;
+      assign ift_other_evt   = 1'b0;
+      assign ift_keep_iso    = {NM{1'b0}};
+      assign ctrl_ift_launch = {NC{1'b0}};
+      assign ctrl_ift_mem    = {CMD_IDX_W{1'b0}};
+      assign ctrl_ift_stop   = {NC{1'b0}};
     end
   endgenerate
 
