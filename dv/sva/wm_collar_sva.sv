@@ -17,6 +17,7 @@ module wm_collar_single_sva #(
     input logic           hold_clamp,
     input logic           hold_intest,
     input logic           seg_iso,
+    input logic           keep_iso,
     input logic           intest_active,
     input logic           clamp_en,
     input logic           col_fail,
@@ -56,8 +57,8 @@ module wm_collar_single_sva #(
   // Isolation
   a_isolated_when_held_or_enabled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      test_active == (col_en || held || seg_iso || intest_active))
-  else $error("test_active does not follow the batch enable, the holds and the fuse access");
+      test_active == (col_en || held || seg_iso || keep_iso || intest_active))
+  else $error("test_active does not follow the batch enable, the holds, the fuse access and the keep");
 
   a_safe_functional_outputs :
   assert property (@(posedge clk) disable iff (!rst_n) out_hold |-> f_rdata == '0 && f_flags == '0)
@@ -135,6 +136,7 @@ module wm_collar_t128_sva #(
     input logic          hold_clamp,
     input logic          hold_intest,
     input logic          seg_iso,
+    input logic          keep_iso,
     input logic [   1:0] clamp_en,
     input logic          col_fail,
     input logic [AW-1:0] test_addr,
@@ -173,8 +175,9 @@ module wm_collar_t128_sva #(
 
   // Isolation
   a_isolated_when_held_or_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) test_active == (col_en || held || seg_iso))
-  else $error("test_active does not follow the batch enable, the wrapper holds and the fuse access");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      test_active == (col_en || held || seg_iso || keep_iso))
+  else $error("test_active does not follow the batch enable, the holds, the fuse access and the keep");
 
   a_safe_functional_outputs :
   assert property (@(posedge clk) disable iff (!rst_n) out_hold |-> f_rdata == '0)
@@ -395,17 +398,108 @@ module wm_collar_r32_sva #(
 
 endmodule
 
+module wm_collar_transparent_sva #(
+    parameter int DW      = 72,
+    parameter int INFIELD = 0
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic [   1:0] sp_op,
+    input logic [   6:0] sp_field,
+    input logic [   3:0] col_index,
+    input logic          col_en,
+    input logic          col_rdflag,
+    input logic [DW-1:0] test_data,
+    input logic [DW-1:0] m_dout,
+    input logic          dout_parity,
+    input logic          col_fail,
+    input logic          col_bit0
+);
+
+  logic named_transparent;
+  logic release_all;
+  logic transparent_q;
+
+  assign named_transparent = sp_op == 2'd3 && sp_field[6:4] == 3'd4 && sp_field[3:0] == col_index;
+  assign release_all = sp_op == 2'd3 && sp_field[6:4] == 3'd2;
+
+  if (INFIELD != 0) begin : g_transparent
+    // Follow the mode from the commands
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) transparent_q <= 1'b0;
+      else transparent_q <= named_transparent || (transparent_q && !release_all);
+    end
+
+    a_transparent_in_batch :
+    assert property (@(posedge clk) disable iff (!rst_n) transparent_q |-> col_en)
+    else $error("collar in transparent mode outside the batch");
+
+    a_transparent_write_data :
+    assert property (@(posedge clk) disable iff (!rst_n) transparent_q |-> test_data == ~m_dout)
+    else $error("transparent write data is not the complement of the macro's read data");
+
+    a_transparent_parity :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        transparent_q && col_rdflag |=> col_fail == $past(dout_parity))
+    else $error("transparent read does not return the word's parity on the fail line");
+
+    a_transparent_bit0 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        transparent_q && col_rdflag |=> col_bit0 == $past(m_dout[0]))
+    else $error("transparent read does not return bit 0 on the second line");
+
+    a_bit0_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) !(transparent_q && col_rdflag) |=> !col_bit0)
+    else $error("second line set outside the data cycle of a transparent read");
+
+    c_transparent_read :
+    cover property (@(posedge clk) disable iff (!rst_n) transparent_q && col_rdflag);
+  end else begin : g_no_transparent
+    assign transparent_q = 1'b0;
+
+    a_command_ignored :
+    assert property (@(posedge clk) disable iff (!rst_n) named_transparent |=> col_en == $past(col_en))
+    else $error("transparent command acted in a build without the in-field test");
+
+    a_no_bit0 :
+    assert property (@(posedge clk) disable iff (!rst_n) !col_bit0)
+    else $error("second line set in a build without the in-field test");
+  end
+
+endmodule
+
+module wm_collar_parity_sva #(
+    parameter int DW      = 72,
+    parameter int INFIELD = 0
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic [DW-1:0] code,
+    input logic          dout_parity
+);
+
+  // On S72 the parity comes from the decoder's syndrome
+  a_word_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dout_parity == (INFIELD != 0 ? ^code : 1'b0))
+  else $error("transparent parity is not the XOR of the whole raw word");
+
+endmodule
+
 module wm_spine_sva #(
-    parameter int          NMEM   = 1,
-    parameter int          AW     = 11,
-    parameter logic [31:0] STAGES = 32'h0
+    parameter int          NMEM    = 1,
+    parameter int          AW      = 11,
+    parameter logic [31:0] STAGES  = 32'h0,
+    parameter int          INFIELD = 0
 ) (
     input logic                   clk,
     input logic                   rst_n,
     input logic [            1:0] sp_op,
     input logic [NMEM*(4+AW)-1:0] tap_word,
     input logic [       NMEM-1:0] col_fail,
-    input logic [       NMEM-1:0] ret_fail
+    input logic [       NMEM-1:0] ret_fail,
+    input logic [       NMEM-1:0] col_bit0,
+    input logic [       NMEM-1:0] ret_bit0
 );
 
   localparam int WORD_W = 4 + AW;
@@ -457,6 +551,20 @@ module wm_spine_sva #(
         col_fail[m], RETURN_DEPTH
     ))
     else $error("collar %0d fail does not return after %0d cycles", m, RETURN_DEPTH);
+
+    // Second line with the same delay, or held at 0 without the in-field test
+    if (INFIELD != 0) begin : g_bit0
+      a_bit0_latency :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cycles_out_of_reset >= RETURN_DEPTH |-> ret_bit0[m] == $past(
+          col_bit0[m], RETURN_DEPTH
+      ))
+      else $error("collar %0d second line does not return after %0d cycles", m, RETURN_DEPTH);
+    end else begin : g_no_bit0
+      a_bit0_absent :
+      assert property (@(posedge clk) disable iff (!rst_n) !ret_bit0[m])
+      else $error("collar %0d second line set in a build without the in-field test", m);
+    end
   end
 
 endmodule
@@ -478,6 +586,7 @@ bind wm_collar_s72 wm_collar_single_sva #(
     .hold_clamp   (hold_clamp),
     .hold_intest  (hold_intest),
     .seg_iso      (seg_iso),
+    .keep_iso     (col_keep),
     .intest_active(intest_en_q || intest_tail_q),
     .clamp_en     (clamp_en[0]),
     .col_fail     (col_fail),
@@ -531,6 +640,7 @@ bind wm_collar_s32 wm_collar_single_sva #(
     .hold_clamp   (hold_clamp),
     .hold_intest  (hold_intest),
     .seg_iso      (1'b0),
+    .keep_iso     (col_keep),
     .intest_active(1'b0),
     .clamp_en     (clamp_en[0]),
     .col_fail     (col_fail),
@@ -567,6 +677,7 @@ bind wm_collar_t128 wm_collar_t128_sva #(
     .hold_clamp (hold_clamp),
     .hold_intest(hold_intest),
     .seg_iso    (seg_iso),
+    .keep_iso   (col_keep),
     .clamp_en   (clamp_en),
     .col_fail   (col_fail),
     .test_addr  (u_test.test_addr),
@@ -615,14 +726,65 @@ bind wm_collar_r32 wm_collar_r32_sva #(
 );
 
 bind wm_spine wm_spine_sva #(
-    .NMEM  (NMEM),
-    .AW    (AW),
-    .STAGES(STAGES)
+    .NMEM   (NMEM),
+    .AW     (AW),
+    .STAGES (STAGES),
+    .INFIELD(INFIELD)
 ) u_spine_sva (
     .clk     (clk),
     .rst_n   (rst_n),
     .sp_op   (sp_op),
     .tap_word(tap_word),
     .col_fail(col_fail),
-    .ret_fail(ret_fail)
+    .ret_fail(ret_fail),
+    .col_bit0(col_bit0),
+    .ret_bit0(ret_bit0)
+);
+
+bind wm_collar_test wm_collar_transparent_sva #(
+    .DW     (DW),
+    .INFIELD(INFIELD)
+) u_transparent_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .sp_op      (sp_op),
+    .sp_field   (sp_field),
+    .col_index  (col_index),
+    .col_en     (col_en_q),
+    .col_rdflag (col_rdflag_q),
+    .test_data  (test_data),
+    .m_dout     (m_dout),
+    .dout_parity(dout_parity),
+    .col_fail   (col_fail),
+    .col_bit0   (col_bit0)
+);
+
+bind wm_collar_s72 wm_collar_parity_sva #(
+    .DW     (72),
+    .INFIELD(INFIELD)
+) u_parity_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .code       (dec_code),
+    .dout_parity(dout_parity)
+);
+
+bind wm_collar_t128 wm_collar_parity_sva #(
+    .DW     (128),
+    .INFIELD(INFIELD)
+) u_parity_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .code       (m_dout),
+    .dout_parity(dout_parity)
+);
+
+bind wm_collar_s32 wm_collar_parity_sva #(
+    .DW     (32),
+    .INFIELD(INFIELD)
+) u_parity_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .code       (m_dout),
+    .dout_parity(dout_parity)
 );
