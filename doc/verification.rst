@@ -51,6 +51,10 @@ Environment
        against a MISR of the bench's own, the signature check in its slot,
        the readout of the MISR bits and the wrapper holds
    * - unit testbench
+     - ``dv/unit/collar_infield``
+     - one spine per SRAM shape with two collars built for the in-field test,
+       checked against the bench's own copy of the contents
+   * - unit testbench
      - ``dv/unit/rom_model``
      - the testbench's ROM model read through its port and checked against the
        reference model's words and signatures
@@ -498,6 +502,18 @@ Scenario and script files are in ``dv/tests/cases``.
        ``dv/model/rom.py`` writes now
    * - ``rom_model_unit``
      - the testbench's ROM model against the reference model
+   * - ``collar_infield_unit``
+     - the SRAM collars in transparent mode, on S72, T128 and S32 spines with
+       one collar at two stages and one at one stage: a prediction pass and a
+       test pass of TMC- over the whole memory, with the contents checked
+       after every element, the parity and bit 0 of every read on both return
+       lines at the cluster's return latency, the complement on the macro's
+       write data, single-bit words and their complements for the S72 parity
+       taken from the syndrome, random reads and write pairs on both memories
+       under WS_SAFE, WS_CLAMP (cells at 0) and WS_INTEST started at any cycle,
+       with dropped reads, dropped writes and pairs split by a hold edge,
+       keep-isolated pulses on a memory in functional use, and keep-isolated
+       raised in a batch and held across RELEASE_ALL and a hold
    * - ``collar_r32_unit``
      - the ROM collar alone: functional reads outside test, the read accepted
        at the isolating edge, 0 from the second isolated cycle, the MISR of a
