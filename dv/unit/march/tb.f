@@ -11,5 +11,6 @@ rtl/bist/wm_ctrl.v
 rtl/bist/wm_prog_store.v
 dv/sva/wm_bist_sva.sv
 dv/unit/march/tb_march_rom.sv
+dv/unit/march/tb_march_ift.sv
 dv/unit/march/tb_march_end.sv
 dv/unit/march/tb_march.sv

@@ -1307,8 +1307,8 @@ module tb_march;
   int                       rom_failed      [NUM_ROM_LANES];
   logic [NUM_ROM_LANES-1:0] rom_finished;
 
-  assign rom_fetch_req[3:2]    = 2'b00;
-  assign rom_fetch_addr[23:12] = 12'd0;
+  assign rom_fetch_req[3]      = 1'b0;
+  assign rom_fetch_addr[23:18] = 6'd0;
 
   wm_prog_store u_rom_store (
       .clk        (clk),
@@ -1365,6 +1365,50 @@ module tb_march;
       .passed     (rom_passed[1]),
       .failed     (rom_failed[1])
   );
+
+  // In-field controllers, one per SRAM lane's shape and size, and a ROM one on the ROM store
+  localparam int NUM_IFT_LANES = 5;
+  localparam int IFT_SHAPE[NUM_IFT_LANES] = '{0, 1, 2, 2, 3};
+  localparam int IFT_NMEM[NUM_IFT_LANES] = '{3, 16, 1, 8, 3};
+  localparam int IFT_MAXS[NUM_IFT_LANES] = '{2, 4, 1, 3, 2};
+
+  int                       ift_errors        [NUM_IFT_LANES];
+  int                       ift_passed        [NUM_IFT_LANES];
+  int                       ift_failed        [NUM_IFT_LANES];
+  logic [NUM_IFT_LANES-1:0] ift_finished;
+
+  for (genvar lane = 0; lane < NUM_IFT_LANES; lane++) begin : g_ift
+    localparam bit ROM = IFT_SHAPE[lane] == 3;
+
+    logic        lane_fetch_req;
+    logic [ 5:0] lane_fetch_addr;
+
+    if (ROM) begin : g_rom_port
+      assign rom_fetch_req[2]       = lane_fetch_req;
+      assign rom_fetch_addr[17:12] = lane_fetch_addr;
+    end
+
+    tb_march_ift_lane #(
+        .SHAPE(IFT_SHAPE[lane]),
+        .NMEM (IFT_NMEM[lane]),
+        .MAXS (IFT_MAXS[lane]),
+        .LANE (lane),
+        .SEED (101 + 14 * lane)
+    ) u_ift_lane (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .go         (go),
+        .fetch_req  (lane_fetch_req),
+        .fetch_addr (lane_fetch_addr),
+        .fetch_gnt  (ROM ? rom_fetch_gnt[2] : 1'b0),
+        .fetch_valid(ROM ? rom_fetch_valid[2] : 1'b0),
+        .fetch_data (ROM ? rom_fetch_data : 20'h0),
+        .finished   (ift_finished[lane]),
+        .errors     (ift_errors[lane]),
+        .passed     (ift_passed[lane]),
+        .failed     (ift_failed[lane])
+    );
+  end
 
   // End-of-run controllers, on two stores of their own: one lane per SRAM shape with stops
   // after the last op, and two lanes with programs that end in pauses
@@ -1561,9 +1605,9 @@ module tb_march;
     load_end_stores();
     rd_on = 1;
     go    = 1'b1;
-    $display("running %0d RAM, %0d ROM and %0d end-of-run controllers", NUM_LANES, NUM_ROM_LANES,
-             NUM_END_LANES);
-    wait (&lane_finished && &rom_finished && &end_finished);
+    $display("running %0d RAM, %0d ROM, %0d end-of-run and %0d in-field controllers", NUM_LANES,
+             NUM_ROM_LANES, NUM_END_LANES, NUM_IFT_LANES);
+    wait (&lane_finished && &rom_finished && &end_finished && &ift_finished);
     rd_on        = 0;
     total_errors = rd_errors;
     total_passed = 0;
@@ -1582,6 +1626,11 @@ module tb_march;
       total_errors += end_errors[lane];
       total_passed += end_passed[lane];
       total_failed += end_failed[lane];
+    end
+    for (int lane = 0; lane < NUM_IFT_LANES; lane++) begin
+      total_errors += ift_errors[lane];
+      total_passed += ift_passed[lane];
+      total_failed += ift_failed[lane];
     end
     $display("store reads checked: %0d, errors %0d", rd_checks, rd_errors);
     $display("cases: %0d passed, %0d failed, %0d errors", total_passed, total_failed, total_errors);
