@@ -611,6 +611,8 @@ module wm_ctrl (
       assign ift_halt = ift_active_q & ift_stop & ~ift_run_on & (eng_state != CST_DRAIN);
 
       // Track the writes of the test pass
+      // The window runs to the planned last write, so a hold between two writes still finds it
+      // open although the hold keeps the next write from issuing.
       wire ift_write_now = ift_active_q & (eng_op == OP_WRITE);
       wire ift_more_writes = ift_in_test & (eng_state == CST_RUN) & ~ift_halt;
       wire ift_recent = ift_write_now | ift_more_writes | (ift_since_q <= DIRTY_LAST);
@@ -635,7 +637,7 @@ module wm_ctrl (
           if (ift_active_q && ift_stop && ift_in_test && eng_elem < SECOND_HALF)
             ift_armed_q <= 1'b1;
 
-          // the first cause of an early end decides
+          // A hold counts only when it comes before the stop, as the first cause decides
           if (ift_active_q && hold && !ift_stop) ift_held_q <= 1'b1;
           if (ift_active_q && |ctrl_lag_fail) ift_rom_fail_q <= 1'b1;
 
