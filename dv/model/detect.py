@@ -1,4 +1,4 @@
-# Fault detection of March SS-R and the ROM read algorithm
+# Fault detection of March SS-R, transparent March C- and ROM read
 
 import os
 import random
@@ -151,16 +151,24 @@ def main():
               "%.3f%%" % (name, detected, total, 100 * fraction, 100 * TARGET, every_found,
                           every, 100.0 * every_found / every))
 
+    # Imported here because the in-field model draws its faults from this module
+    import infield
+
+    print()
+    infield_below = infield.report()
+
     print()
     rom_escapes = rom.detect()
     print("run time %.1f s" % (time.time() - started))
     if failed:
         print("FAIL: detection below target")
+    if infield_below:
+        print("FAIL: in-field detection below target")
     if rom_escapes:
         print("FAIL: %d ROM faults change a read value and escape" % rom_escapes)
-    if not failed and not rom_escapes:
-        print("PASS: detection target met, every ROM fault detected")
-    return 1 if failed or rom_escapes else 0
+    if not failed and not infield_below and not rom_escapes:
+        print("PASS: detection target met, in-field target met, every ROM fault detected")
+    return 1 if failed or infield_below or rom_escapes else 0
 
 
 if __name__ == "__main__":

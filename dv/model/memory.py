@@ -72,6 +72,19 @@ class Memory:
             word = self.main.get(address, 0)
             self.main[address] = (word & ~(1 << bit)) | (value << bit)
 
+    def load(self, words):
+        """Place words straight into the cells of their addresses, as a backdoor fill."""
+        for address, word in words.items():
+            self._write_raw(address, word & self.shape.word_mask)
+        for (address, bit), value in self.stuck.items():
+            if address in words:
+                word = self._raw(address)
+                self._write_raw(address, (word & ~(1 << bit)) | (value << bit))
+
+    def stored(self, address):
+        """Word held in the cells of an address, read past the decoder and the read faults."""
+        return self._raw(address)
+
     def involved_addresses(self):
         addresses = set()
         for fault in self.faults:
