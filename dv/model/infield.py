@@ -28,7 +28,7 @@ SIGNATURE_SEED = 0
 # Elements of the test pass that run on to the end of element 6 or 8 after a stop
 RUN_ON = {5: 6, 6: 6, 7: 8, 8: 8}
 
-# Outcomes
+# Outcomes and their IFT_STATUS.OUTCOME codes
 PASS = "PASS"
 FAIL = "FAIL"
 NOT_GRANTED = "NOT_GRANTED"
@@ -36,6 +36,7 @@ PREEMPTED = "PREEMPTED"
 ABORTED = "ABORTED"
 LOST = "LOST"
 NOT_RUN = "NOT_RUN"
+CODES = {PASS: 1, FAIL: 2, NOT_GRANTED: 3, PREEMPTED: 4, ABORTED: 5, LOST: 6, NOT_RUN: 7}
 
 # Causes of a stop
 PREEMPT = "preempt"
@@ -143,19 +144,30 @@ def signature_bits(shape):
 
 
 # Stops
-def stop_end(shape, stop, cause):
-    """Last op issued and outcome when a stop lands before the op at position stop.
+def lost_window(shape, stages):
+    """First and last issue position at which a hold ends the test LOST."""
+    return element_start(shape, 5) + 1, element_end(shape, 8) + stages - 1
 
-    In elements 5 to 8 a preemption or abort runs on to the end of element 6 or
-    8, where every word holds its fill again, and a hold ends at once with the
-    memory partly inverted. Everywhere else the test ends before the op.
+
+def stop_end(shape, stop, cause, stages=1):
+    """Last op issued and outcome for a stop seen while the op at position stop is
+    in the controller's issue register.
+
+    From the first op of element 5 to the end of element 8 a preemption or
+    abort runs on to the end of element 6 or 8, where every word holds its fill
+    again. Elsewhere the test ends before the op. A hold always ends before the
+    op, and inside the window of lost_window with the memory partly inverted.
+    The model takes every op before the stop as performed, although a hold
+    also drops the ops still on the spine.
     """
     element = sequence(shape)[stop].element
+    if cause == HOLD:
+        first, last = lost_window(shape, stages)
+        return stop - 1, LOST if first <= stop <= last else ABORTED
+    outcome = PREEMPTED if cause == PREEMPT else ABORTED
     if element in RUN_ON:
-        if cause == HOLD:
-            return stop - 1, LOST
-        return element_end(shape, RUN_ON[element]), PREEMPTED if cause == PREEMPT else ABORTED
-    return stop - 1, PREEMPTED if cause == PREEMPT else ABORTED
+        return element_end(shape, RUN_ON[element]), outcome
+    return stop - 1, outcome
 
 
 # Full run
@@ -169,15 +181,15 @@ class Result:
     changed: bool
 
 
-def run(shape, contents, faults=(), stop=None, cause=PREEMPT):
-    """In-field test of a memory filled with contents, stopped before op stop if given."""
+def run(shape, contents, faults=(), stop=None, cause=PREEMPT, stages=1):
+    """In-field test of a memory filled with contents, stopped at op stop if given."""
     memory = Memory(shape, faults)
     memory.load(dict(enumerate(contents)))
     ops = sequence(shape)
     mask = shape.word_mask
     last, outcome = len(ops) - 1, None
     if stop is not None and stop < len(ops):
-        last, outcome = stop_end(shape, stop, cause)
+        last, outcome = stop_end(shape, stop, cause, stages)
 
     predicted = actual = SIGNATURE_SEED
     returned = {}
@@ -236,12 +248,12 @@ class Detection:
 
 
 def error_signature(errors, length):
-    """Signature of an error stream given as {bit position: 1}; the register is linear."""
+    """Signature of an error stream given as {bit position: 1}, by linearity."""
     return rom.error_signature(errors, length)
 
 
 def detection_run(shape, fault, words):
-    """Signature error stream of one fault, with words giving the fill of every simulated address."""
+    """Signature error stream of one fault, words giving the fill of each simulated address."""
     memory = Memory(shape, [fault])
     memory.load(words)
     index = address_index(shape)
@@ -393,3 +405,4 @@ def digest(shape, words):
         for chunk in range((shape.bits + 31) // 32):
             value = (31 * value + ((word >> (32 * chunk)) & 0xFFFFFFFF)) & 0xFFFFFFFF
     return value
+

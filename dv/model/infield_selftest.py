@@ -187,14 +187,18 @@ def hold_contents(shape, fill, stop):
             for address, word in enumerate(fill)]
 
 
-def check_stop(shape, fill, stop, cause):
+def check_stop(shape, fill, stop, cause, stages):
     ops = infield.sequence(shape)
     element = ops[stop].element
-    result = infield.run(shape, fill, stop=stop, cause=cause)
+    result = infield.run(shape, fill, stop=stop, cause=cause, stages=stages)
     label = "%s stop at %d (element %d) by %s" % (shape.name, stop, element, cause)
     in_test = 5 <= element <= 8
     if cause == HOLD:
-        check(result.outcome == (infield.LOST if in_test else infield.ABORTED), label + " outcome")
+        # The window opens with the first write of element 5 in the issue register
+        # and closes stages - 1 ops after the last write of element 8
+        writes = [op.position for op in ops if op.write]
+        lost = writes[0] <= stop <= writes[-1] + stages - 1
+        check(result.outcome == (infield.LOST if lost else infield.ABORTED), label + " outcome")
         check(result.last == stop - 1, label + " ends at once")
         expected = hold_contents(shape, fill, stop) if in_test else fill
         check(result.words == expected, label + " contents")
@@ -217,7 +221,7 @@ def test_stops(rng):
         fill = random_fill(shape, rng)
         for stop in range(14 * shape.words):
             for cause in (PREEMPT, ABORT, HOLD):
-                check_stop(shape, fill, stop, cause)
+                check_stop(shape, fill, stop, cause, 1 + stop % 4)
 
     section("stop points at element edges and sampled ops of each shape")
     for shape in SHAPES:
@@ -231,7 +235,7 @@ def test_stops(rng):
         if shape is S72:
             stops = set(sorted(stops)[::3])
         for stop in sorted(stops):
-            check_stop(shape, fill, stop, rng.choice((PREEMPT, ABORT, HOLD)))
+            check_stop(shape, fill, stop, rng.choice((PREEMPT, ABORT, HOLD)), rng.randrange(1, 5))
 
 
 def test_fill():
