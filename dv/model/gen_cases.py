@@ -10,6 +10,7 @@ from dataclasses import replace
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import detect
+import infield
 import march
 import regmap
 import repair_cases
@@ -132,6 +133,7 @@ def all_cases():
     done("SECDED vectors", secded.cases())
     done("memory model vectors", {"memory_vectors.txt": memory_vectors()})
     done("register map tables", regmap.cases())
+    done("in-field cases", infield.cases(BANNER))
     return files
 
 

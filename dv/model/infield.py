@@ -406,3 +406,150 @@ def digest(shape, words):
             value = (31 * value + ((word >> (32 * chunk)) & 0xFFFFFFFF)) & 0xFFFFFFFF
     return value
 
+
+# Expected file of the top-level tests
+CASE_FILE = "infield_cases.txt"
+CASE_SEED = 2613
+DRAWS = 64
+
+# Memories of the reduced build and the stage count of their cluster
+MEMORIES = ((S72, 0, 2), (T128, 1, 4), (S32, 2, 1))
+ROM_MEMORY = 3
+
+
+def stop_points(shape, stages):
+    """Named stops of the fault-free cases: (name, cause, position)."""
+    middle = shape.words // 2
+    first, last = lost_window(shape, stages)
+    return [("preempt_e0_first", PREEMPT, 0),
+            ("preempt_e2", PREEMPT, position_of(shape, 2, middle)),
+            ("preempt_e4_last", PREEMPT, element_end(shape, 4)),
+            ("preempt_e5_read", PREEMPT, position_of(shape, 5, middle)),
+            ("preempt_e5_write", PREEMPT, position_of(shape, 5, middle, 1)),
+            ("preempt_e6", PREEMPT, position_of(shape, 6, 3)),
+            ("preempt_e7_first", PREEMPT, element_start(shape, 7)),
+            ("preempt_e8", PREEMPT, position_of(shape, 8, middle, 1)),
+            ("preempt_e9", PREEMPT, position_of(shape, 9, middle)),
+            ("abort_e1", ABORT, position_of(shape, 1, middle)),
+            ("abort_e6_last", ABORT, element_end(shape, 6)),
+            ("abort_e7", ABORT, position_of(shape, 7, middle)),
+            ("hold_e3", HOLD, position_of(shape, 3, middle)),
+            ("hold_e5_first_read", HOLD, first - 1),
+            ("hold_e5", HOLD, position_of(shape, 5, shape.words // 8, 1)),
+            ("hold_e8", HOLD, position_of(shape, 8, middle)),
+            ("hold_e9_after", HOLD, last + 1 + shape.words // 4)]
+
+
+def op_fields(shape, position):
+    op = sequence(shape)[position]
+    digits = (shape.address_bits + 3) // 4
+    return "%d %d %d %d %0*x" % (position, op.element, op.count, op.index, digits, op.address)
+
+
+def case_lines(name, shape, memory, stages, seed, faults=(), stop=None, cause=PREEMPT):
+    fill_words = fill(shape, seed)
+    result = run(shape, fill_words, faults, stop, cause, stages)
+    lines = ["case %s %d %d %s %d" % (name, memory, seed, result.outcome,
+                                      CODES[result.outcome])]
+    lines += [fault.line(memory) for fault in faults]
+    if stop is not None:
+        lines.append("stop %s %s" % (cause, op_fields(shape, stop)))
+    lines.append("last " + (op_fields(shape, result.last) if result.last >= 0 else "-1"))
+    if result.outcome in (PASS, FAIL):
+        lines.append("sig %08x %08x" % (result.predicted, result.actual))
+    if result.outcome != LOST:
+        digits = (shape.bits + 3) // 4
+        width = (shape.address_bits + 3) // 4
+        changed = [(address, word) for address, (word, original)
+                   in enumerate(zip(result.words, fill_words)) if word != original]
+        lines.append("words %08x %d" % (digest(shape, result.words), len(changed)))
+        lines += ["word %0*x %0*x" % (width, address, digits, word) for address, word in changed]
+    lines.append("end")
+    return result, lines
+
+
+def fault_cases(shape, memory, stages, rng):
+    """A failing fault of every covered class and an escaping one of two classes apart."""
+    lines = []
+    wanted = [(name, FAIL) for name in COVERED] + [("DRDF", PASS), ("CFID-intra", PASS)]
+    for name, outcome in wanted:
+        for _ in range(DRAWS):
+            fault = detect.random_fault(shape, name, rng)
+            seed = rng.getrandbits(32)
+            result, text = case_lines("%s_%s" % ("fail" if outcome == FAIL else "escape",
+                                                 name.lower().replace("-", "_")),
+                                      shape, memory, stages, seed, [fault])
+            if result.outcome == outcome:
+                lines += text
+                break
+        else:
+            raise ValueError("no %s fault of %s gives %s" % (name, shape.name, outcome))
+    return lines
+
+
+def rom_lines(rng):
+    image = rom.make_image()
+    good = rom.signature(rom.read_values(image))
+    cell = rom.changing_fault(image, rom.CELL, rng)
+    decoder = rom.changing_fault(image, rom.DECOR, rng)
+    middle = len(rom.READS) // 2
+    lines = []
+    for name, faults, stop, cause in (("rom_pass", (), None, PREEMPT),
+                                      ("rom_fail_cell", (cell,), None, PREEMPT),
+                                      ("rom_fail_decor", (decoder,), None, PREEMPT),
+                                      ("rom_preempt", (), middle, PREEMPT),
+                                      ("rom_abort", (cell,), 5, ABORT),
+                                      ("rom_hold", (), middle + 7, HOLD)):
+        if stop is None:
+            outcome = PASS if rom.run(image, faults).signature == good else FAIL
+            last = len(rom.READS) - 1
+        else:
+            outcome = PREEMPTED if cause == PREEMPT else ABORTED
+            last = stop - 1
+        lines.append("case %s %d 0 %s %d" % (name, ROM_MEMORY, outcome, CODES[outcome]))
+        lines += [fault.line() for fault in faults]
+        if stop is not None:
+            read = rom.READS[stop]
+            lines.append("stop %s %d %d %d 0 %03x" % (cause, stop, read.element, read.count,
+                                                      read.address))
+        read = rom.READS[last]
+        lines.append("last %d %d %d 0 %03x" % (last, read.element, read.count, read.address))
+        lines.append("end")
+    return lines
+
+
+def case_text(banner):
+    rng = random.Random(CASE_SEED)
+    lines = [banner,
+             "# in-field test cases of the reduced build, faults and fill seeds drawn with "
+             "seed %d" % CASE_SEED,
+             "# memory MEMORY SHAPE STAGES BOUND LATENCY LOST_FIRST LOST_LAST",
+             "# case NAME MEMORY SEED OUTCOME CODE, then fault or rfault lines,",
+             "#   stop CAUSE POSITION ELEMENT COUNT OP ADDRESS, last POSITION ELEMENT COUNT OP "
+             "ADDRESS,",
+             "#   sig PREDICTED ACTUAL, words DIGEST CHANGED, word ADDRESS DATA, end"]
+    for shape, memory, stages in MEMORIES:
+        first, last = lost_window(shape, stages)
+        lines.append("memory %d %s %d %d %d %d %d" % (memory, shape.name, stages,
+                                                     time_bound(shape), latency_bound(shape),
+                                                     first, last))
+    lines.append("memory %d R32 3 %d %d -1 -1" % (ROM_MEMORY, ROM_TIME_BOUND, ROM_LATENCY_BOUND))
+
+    for shape, memory, stages in MEMORIES:
+        prefix = shape.name.lower() + "_"
+        lines += case_lines(prefix + "pass", shape, memory, stages, rng.getrandbits(32))[1]
+        for text in fault_cases(shape, memory, stages, rng):
+            lines.append(text.replace("case ", "case " + prefix, 1)
+                         if text.startswith("case ") else text)
+        for name, cause, stop in stop_points(shape, stages):
+            lines += case_lines(prefix + name, shape, memory, stages, rng.getrandbits(32),
+                                stop=stop, cause=cause)[1]
+        saf = detect.random_fault(shape, "SAF", rng)
+        lines += case_lines(prefix + "preempt_e6_saf", shape, memory, stages,
+                            rng.getrandbits(32), [saf], position_of(shape, 6, 5), PREEMPT)[1]
+    lines += rom_lines(rng)
+    return "\n".join(lines) + "\n"
+
+
+def cases(banner):
+    return {CASE_FILE: case_text(banner)}
