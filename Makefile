@@ -11,6 +11,10 @@ BUILDS := full_default full_reduced lean_default lean_reduced
 RTL_FORMAT_FILES = $(sort $(shell find rtl -name '*.v' -o -name '*.vh'))
 VERIBLE_FORMAT := verible-verilog-format --flagfile=.verible-format
 
+# The testbench connects the in-field handshake of the Full top once the top has
+# those ports, and the reduced build then runs the in-field tests.
+IFT_DEFINE := $(if $(shell grep -s -l -E '^\s*ift_req,?$$' rtl/core/wm_mbist_full.v),-DWM_INFIELD)
+
 # Verilator simulation builds. The generated C++ files are compiled one by one
 # instead of in groups, because a one-line mutant changes only one or two of them
 # and ccache then serves the rest from the test builds. The cold code, which runs
@@ -59,7 +63,7 @@ $(BUILDS:%=elab-%): elab-%:
 # Verilator skips regeneration when no input changed, so these always run.
 build/sim_%/Vtb: FORCE
 	@mkdir -p $(@D)
-	verilator $(SIM_OPTIONS) $(if $(filter reduced,$*),-DWM_BUILD_REDUCED) \
+	verilator $(SIM_OPTIONS) $(if $(filter reduced,$*),-DWM_BUILD_REDUCED) $(IFT_DEFINE) \
 		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/full_$*.f -f dv/tb/tb.f
 
 # The Lean default build runs two short tests and is needed by no mutant, so its model
@@ -79,7 +83,7 @@ NOROM_OPTIONS := -DWM_BUILD_NOROM -MAKEFLAGS OPT_FAST=-O0
 
 build/sim_norom/Vtb: FORCE
 	@mkdir -p $(@D)
-	verilator $(SIM_OPTIONS) $(NOROM_OPTIONS) \
+	verilator $(SIM_OPTIONS) $(NOROM_OPTIONS) $(IFT_DEFINE) \
 		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/full_reduced.f -f dv/tb/tb.f
 
 build/simlean_norom/Vtb: FORCE
@@ -109,7 +113,7 @@ COV_SIM_JOBS ?= 1
 
 $(COV_DIR)/sim_%/Vtb: FORCE
 	@mkdir -p $(@D)
-	verilator $(COV_OPTIONS) $(if $(filter reduced,$*),-DWM_BUILD_REDUCED) \
+	verilator $(COV_OPTIONS) $(if $(filter reduced,$*),-DWM_BUILD_REDUCED) $(IFT_DEFINE) \
 		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/full_$*.f -f dv/tb/tb.f
 
 $(COV_DIR)/simlean_%/Vtb: FORCE
@@ -119,7 +123,7 @@ $(COV_DIR)/simlean_%/Vtb: FORCE
 
 $(COV_DIR)/sim_norom/Vtb: FORCE
 	@mkdir -p $(@D)
-	verilator $(COV_OPTIONS) -DWM_BUILD_NOROM \
+	verilator $(COV_OPTIONS) -DWM_BUILD_NOROM $(IFT_DEFINE) \
 		--top-module tb_top --Mdir $(@D) -o Vtb -f rtl/full_reduced.f -f dv/tb/tb.f
 
 $(COV_DIR)/simlean_norom/Vtb: FORCE

@@ -164,6 +164,22 @@ module tb_top;
   wire [NR32_PORTS*R32_AW-1:0] mr32_addr;
   wire [NR32_PORTS*R32_DW-1:0] mr32_dout;
 
+  // In-field handshake. WM_INFIELD is set when the Full top has the ports, and the
+  // reduced build turns the in-field test on.
+`ifdef WM_INFIELD
+`ifdef WM_BUILD_REDUCED
+`define WM_IFT_TB
+`endif
+`endif
+`ifdef WM_IFT_TB
+  localparam integer INFIELD = 1;
+`else
+  localparam integer INFIELD = 0;
+`endif
+  localparam integer NIFT = INFIELD ? NM : 1;
+  wire [NIFT-1:0] ift_req;
+  wire [NIFT-1:0] ift_gnt;
+
   // Fault injection requests
   string fault_file;
   integer fault_mem;
@@ -273,6 +289,9 @@ module tb_top;
       .CL_MEMS(CL_MEMS),
       .CL_STAGES(CL_STAGES),
       .ROM_SIGNATURE(ROM_SIGNATURE),
+`ifdef WM_INFIELD
+      .INFIELD(INFIELD),
+`endif
       .IDCODE(IDCODE)
   ) u_dut (
       .clk(clk),
@@ -363,6 +382,10 @@ module tb_top;
       .mr32_me(mr32_me),
       .mr32_cken(mr32_cken),
       .mr32_addr(mr32_addr),
+`ifdef WM_INFIELD
+      .ift_req(ift_req),
+      .ift_gnt(ift_gnt),
+`endif
       .mr32_dout(mr32_dout)
   );
 `endif
@@ -585,6 +608,45 @@ module tb_top;
     end
   endgenerate
 
+  // Functional requests and macro enables, by global index
+  wire [NM-1:0] func_access;
+  wire [NM-1:0] macro_active;
+  generate
+    for (k = 0; k < N72; k = k + 1) begin : g_req72
+      assign func_access[shape_global(SHAPE_S72, k)] = f72_me[k];
+      assign macro_active[shape_global(SHAPE_S72, k)] = m72_me[k] & m72_cken[k];
+    end
+    for (k = 0; k < N128; k = k + 1) begin : g_req128
+      assign func_access[shape_global(SHAPE_T128, k)] = f128_re[k] | f128_we[k];
+      assign macro_active[shape_global(SHAPE_T128, k)] = (m128_re[k] & m128_rcken[k]) | (m128_we[k] & m128_wcken[k]);
+    end
+    for (k = 0; k < N32; k = k + 1) begin : g_req32
+      assign func_access[shape_global(SHAPE_S32, k)] = f32_me[k];
+      assign macro_active[shape_global(SHAPE_S32, k)] = m32_me[k] & m32_cken[k];
+    end
+    for (k = 0; k < NR32; k = k + 1) begin : g_req_r32
+      assign func_access[shape_global(SHAPE_R32, k)] = fr32_me[k];
+      assign macro_active[shape_global(SHAPE_R32, k)] = mr32_me[k] & mr32_cken[k];
+    end
+  endgenerate
+
+  // System side of the in-field handshake
+`ifdef WM_IFT_TB
+  wm_ift_system #(
+      .NM(NM)
+  ) u_ift (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ift_req(ift_req),
+      .ift_gnt(ift_gnt),
+      .test_active(test_active),
+      .func_request(func_access),
+      .test_op(macro_active & test_active)
+  );
+`else
+  assign ift_gnt = '0;
+`endif
+
   // Port checks
   wm_port_checks #(
       .NM(NM)
@@ -733,6 +795,9 @@ module tb_top;
     total = errors + u_checks.errors + rom_errors();
 `else
     total = errors + u_checks.errors + u_efuse.errors + rom_errors();
+`endif
+`ifdef WM_IFT_TB
+    total = total + u_ift.u_checker.errors;
 `endif
     if (total == 0) $display("TEST PASSED: %s", test_name);
     else $display("TEST FAILED: %s with %0d errors", test_name, total);
@@ -1027,6 +1092,7 @@ module tb_top;
 `include "tests_drain.svh"
 `include "tests_rom.svh"
 `include "tests_rom_iso.svh"
+`include "tests_infield.svh"
 
   // Idle inputs
   initial begin
@@ -1129,6 +1195,9 @@ module tb_top;
   bit rom_iso_request = 1'b0;
   bit rom_iso_finished = 1'b0;
   bit rom_iso_found;
+  bit infield_request = 1'b0;
+  bit infield_finished = 1'b0;
+  bit infield_found;
 
   initial begin : bist_runner
     wait (bist_request);
@@ -1182,6 +1251,12 @@ module tb_top;
     wait (rom_iso_request);
     run_rom_iso_test(test_name, rom_iso_found);
     rom_iso_finished = 1'b1;
+  end
+
+  initial begin : infield_runner
+    wait (infield_request);
+    run_infield_test(test_name, infield_found);
+    infield_finished = 1'b1;
   end
 
   initial begin : dispatcher
@@ -1238,6 +1313,11 @@ module tb_top;
       rom_iso_request = 1'b1;
       wait (rom_iso_finished);
       found = rom_iso_found;
+    end
+    if (!found) begin
+      infield_request = 1'b1;
+      wait (infield_finished);
+      found = infield_found;
     end
     if (!found) fail($sformatf("unknown test '%s'", test_name));
     finish_test();
