@@ -1362,6 +1362,167 @@ other cycle outside the output hold ``fr32_rdata`` must equal ``mr32_dout``, so
 in the first cycle after the exit it shows the word of the run's last read, as
 the specification allows for a cycle that follows no functional read.
 
+In-field tests
+==============
+
+The in-field tests run on the reduced Full build with ``INFIELD`` at 1, one
+memory of each shape: S72 (memory 0), T128 (memory 1), S32 (memory 2) and the
+ROM (memory 3). The testbench connects ``ift_req`` and ``ift_gnt`` only when the
+Full top has them. The Makefile then passes ``WM_INFIELD`` to every Full build,
+and a Full build without the ports runs no in-field test, so each ``ift_`` test
+fails there with the message that the build has no in-field test.
+
+System model and checker
+------------------------
+
+``dv/tb/wm_ift_system.sv`` is the system side of the handshake. For every
+memory it grants a request a programmed number of edges after its rise, or
+never, and it can drop the grant a given number of edges after the grant edge,
+after the memory's port has shown a given number of test ops, or at a given
+edge. It can also drive the grant by hand, which the tests use for a grant that
+is high before the request or that rises as the request falls. It records the
+edges of the request's rise and fall, the grant edge ``G``, the preemption edge
+``Q``, the rise and fall of ``test_active`` and every test op on the macro
+port, so the tests measure latency and test time from the ports alone.
+
+The checker ``wm_ift_checker`` is bound into the system model and holds these
+rules at every ``clk`` edge while ``rst_n`` is high:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - rule
+     - check
+   * - request on a low grant
+     - ``ift_req[m]`` rises only at an edge that sampled ``ift_gnt[m]`` low
+   * - idle while lent
+     - no functional request to memory ``m`` from the first edge with request
+       and grant high until the request falls
+   * - isolation after the grant
+     - ``test_active[m]`` does not rise while the request is high and not yet
+       granted
+   * - release before the fall
+     - ``test_active[m]`` is low at the edge at which the request falls
+
+A test that expects a hold to end a test while the wrapper still holds the
+cluster lifts the last two rules for that memory. ``ift_checker`` provokes the
+second rule on purpose and counts the flags it expects.
+
+Contents
+--------
+
+Before each SRAM test the memory is filled through the backdoor with the
+reference model's fill (SplitMix64 from the case's seed), stuck cells are
+applied as the model does, and the words are saved. After every end other than
+a loss or a core reset every word must equal its saved value, and the case
+tests also compare the digest, the number of changed words and each changed
+word with the model. The figure ``FIGURE in-field contents restored`` counts
+the ends so checked.
+
+Aimed events
+------------
+
+The generic tests aim a preemption, abort, hold or reset at an op count on the
+macro port a third of the way into an element (an eighth for holds, whose WIR
+shift takes about 150 cycles) and check that it landed in that element. A stop
+in elements 5 to 8 must leave exactly ``9W`` or ``13W`` ops on the port, the
+end of element 6 or 8, and any other stop at most 32 ops after it.
+
+The case tests aim a stop at the position that the model names, which is the
+op in the controller's issue register when the controller sees the stop. From a
+test of the same memory that ran to its end they take the edge of every op on
+the port and the cycles from the kick write to the first op. Each cause is then
+calibrated once by a stop inside element 2 (element 0 on the ROM), which ends at
+the next op, so the last op on the port gives the cycles from the event to the
+controller. A hold is fired at a rising ``tck`` edge, and the kick is moved by
+up to eight cycles so that the wanted edge falls on one. The case then checks
+the model's last op against the ops on the port, which shows where the stop
+landed.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - what it runs and checks
+   * - ``ift_pass``
+     - a fault-free test of every shape: PASS, COUNT, no interrupt, every word
+       restored, test time against ``14W + 88`` (``2W + 24`` on the ROM)
+   * - ``ift_cases_s72``, ``ift_cases_t128``, ``ift_cases_s32``,
+       ``ift_cases_r32``
+     - every case of the model's ``infield_cases.txt`` for the memory: pass,
+       one fail per covered fault class, escapes, and stops in every element,
+       at element edges, between a read and its write and at the edges of the
+       LOST window. Outcome, fail bit, interrupt, last op and words as the
+       model gives them
+   * - ``ift_preempt_SHAPE``
+     - preemption one cycle after the grant and inside every element, latency
+       against ``4W + 32`` (32 on the ROM), words restored
+   * - ``ift_abort_SHAPE``
+     - abort before the grant, in the prediction pass, in elements 5 to 8 and
+       in element 9. Before the grant the request falls within five cycles of
+       the write's start
+   * - ``ift_hold_SHAPE``
+     - WS_SAFE and WS_CLAMP (and WS_INTEST on S72) in element 2, 6 and 9. In
+       the test pass the test ends LOST, ``ift_req`` and ``test_active`` stay
+       high for 200 cycles after the hold ends, and after LOSS_ACK
+       ``test_active`` falls before the request. Elsewhere it ends ABORTED
+       with the words restored
+   * - ``ift_reset_SHAPE``
+     - ``rst_n`` before the grant, in element 2, 6 and 9 (0 and 1 on the ROM).
+       ``ift_req`` is low while ``rst_n`` is asserted, the memory is free and
+       takes a functional write and read in the first cycle after
+       ``func_rst_n`` rises, and IFT_STATUS reads 0
+   * - ``ift_no_grant``
+     - no grant with WAIT 100, 1 and 0: the request is high exactly WAIT
+       cycles (one for 0), NOT_GRANTED, no isolation, then the next eligible
+       memory is tested
+   * - ``ift_grant_edges``
+     - grant 1, WAIT - 1 and WAIT edges after the request, taken, and a grant
+       that rises as the request falls, ignored
+   * - ``ift_grant_early``
+     - a grant high before the request holds it back until the grant falls,
+       and one held past the wait ends NOT_GRANTED without a request
+   * - ``ift_period``
+     - the first tick ``16384 + 3 + j`` cycles after the ENABLE write, the next
+       one tick later, no tick with PERIOD 0, a kick at once, and no test with
+       ENABLE clear
+   * - ``ift_round_robin``
+     - picks in index order over a mask that skips a memory, wrapping, and an
+       empty mask that leaves MEMORY unchanged
+   * - ``ift_refused``
+     - run start (RUN_ERR 6), FUSE_CTRL and REPAIR_SEL refused while waiting
+       for a grant and during a test, STATUS unchanged, and a start accepted
+       afterwards
+   * - ``ift_weight``
+     - NOT_RUN without a request on every shape with a weight above BUDGET,
+       and a test with the weight equal to it
+   * - ``ift_tick_start``, ``ift_tick_fuse``
+     - a run start or FUSE_CTRL write performed from one cycle before to two
+       cycles after the tick. Up to the cycle in which the tick would be
+       taken the write is accepted and the test follows its end, one cycle
+       later it is refused
+   * - ``ift_repaired``
+     - an S72 memory repaired by a run with CFG.REPAIR, its stuck cell left in
+       place, passes with its words restored, also after a preemption
+   * - ``ift_results_kept``
+     - after a boot run with a failing memory, in-field tests of every memory
+       leave RESULT, STATUS, RUN_ERR, IRQ_STATUS bits 9 to 0, DIAG_HEAD,
+       DIAG_STATUS, READOUT_DATA and REPAIR_STATUS unchanged
+   * - ``ift_checker``
+     - functional requests before the grant and after the fall pass, two after
+       the grant are flagged and dropped
+
+Each test prints ``FIGURE`` lines with the worst test time and the worst
+latency per shape, and the restored ends. In a coverage build the system model
+samples outcome by shape and stop cause by phase in two covergroups.
+
+Coverage
+========
 Coverage
 ========
 
