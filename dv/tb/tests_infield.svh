@@ -786,7 +786,10 @@ task automatic test_ift_grant_edges();
   falls_before = u_ift.falls[g];
   ift_kick();
   while (u_ift.rise_edge[g] < 0) @(posedge clk);
-  while (u_ift.now < u_ift.rise_edge[g] + wait_cycles) @(negedge clk);
+
+  // Raise the grant at the edge at which the request falls
+  while (u_ift.now < u_ift.rise_edge[g] + wait_cycles) @(posedge clk);
+  #1;
   u_ift.force_grant(g, 1'b1);
   ift_wait_fall(g, falls_before, 2000, fell);
   clk_wait(IFT_SETTLE);
@@ -815,7 +818,8 @@ task automatic test_ift_grant_early();
   ift_kick();
   clk_wait(100);
   if (u_ift.rise_edge[g] >= 0) fail("request rose while the grant was high");
-  @(negedge clk);
+  @(posedge clk);
+  #1;
   u_ift.set_grant(g, 2);
   release_edge = u_ift.now + 1;
   while (u_ift.rise_edge[g] < 0 && u_ift.now < release_edge + 100) @(posedge clk);
