@@ -484,7 +484,8 @@ Scenario and script files are in ``dv/tests/cases``.
        against its code column
    * - ``march_unit``
      - the controller's op streams cycle by cycle against the model, the ROM
-       check, and the cases of `End of a run in the controller bench`_
+       check, and the cases of `End of a run in the controller bench`_ and
+       `In-field batches in the controller bench`_
    * - ``bira_unit``
      - the fail CAM, spare records and analysis on the model's maps, with
        both BIRA figures
@@ -1258,6 +1259,85 @@ those it finished before its first stop, so a batch must end early exactly when
 a stop met an access still ahead of a collar or came while a fetched normal
 element had ops left. ``a_late_stop_saw_end`` requires that a batch which a
 stop leaves complete fetched the program's last element.
+
+In-field batches in the controller bench
+========================================
+
+The in-field lanes of ``march_unit`` launch in-field batches on controllers
+built with ``INFIELD`` at 1, one lane per size of the SRAM lanes (S72 with
+``L`` = 2, T128 with ``L`` = 4, S32 with ``L`` = 1 and 3) and one R32 lane
+with ``L`` = 2. The bench builds the expected op stream itself from the TMC-
+table and the fast-row order of the specification, or from ROM read. It keeps
+each word of the memory under test as its parity and bit 0, returns both bits
+of a read ``L + 3`` cycles after issue and inverts the word on a WRITE, which
+must follow the read of the same address by one cycle. CFG, PAUSE, DIAG_START
+and STOP_AT hold values that would change the stream (ALGO 1 to 3, ORDER 1 or
+2, STOP_AT on the fourth read), so a controller that used them would fail.
+
+Every case checks the following:
+
+* one TRANSPARENT (SRAM) or ENABLE (R32) for ``ift_mem`` before the first op,
+  and one RELEASE_ALL after the last op and more than ``L`` cycles before
+  ``ift_end``
+* the ops in order, with no idle cycle inside an element or in the prediction
+  pass and at most two at the other element transitions
+* one ``ift_ret_valid`` per read in issue order, ``L + 4`` cycles after the
+  read's issue, with its element, parity and bit 0, every one before
+  ``ift_end``
+* ``ift_dirty`` high exactly from the first WRITE in the issue register to
+  ``L - 1`` cycles after the last, checked up to the hold where there is one
+* ``batch_done``, ``batch_checked``, ``fail_evt``, ``overflow_evt`` and
+  ``repair_report`` low, ``batch_fail``, ``batch_early`` and ``list_stop`` low
+  until the end, no FIFO entry, no program store fetch on an SRAM, and
+  ``busy`` high up to the end
+* ``ift_early``, ``ift_held``, ``ift_rom_fail`` and WRAPPER_ABORT as the case
+  expects, and the words restored after every batch without a hold
+* the test time within ``14W + 8*11`` or ``2W + 8*3`` cycles when the batch
+  runs to its end
+* the signatures, which the bench builds from the returned bits as the
+  sequencer does. They must be equal on a good memory and differ on a memory
+  whose bit 0 of one word is stuck at 1.
+
+A stop or hold aimed at op ``n`` is raised in the cycle in which the engine
+decides op ``n``. The case fails unless the op before it is in the issue
+register in that cycle and CTRL_STATUS.ELEMENT names the element of op ``n``.
+A stop aimed at the setup must find CTRL_STATUS.STATE 2, and a stop after the
+last op must find STATE 5 in the cycle of the last op.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SRAM case
+     - aimed at
+     - expected end
+   * - pass (twice), fault
+     - nothing
+     - all ``14W`` ops, not early
+   * - stop in setup
+     - first setup cycle
+     - no op, early
+   * - stop in prediction, stop in element 9
+     - an inner op of a random element 0 to 4, or of element 9
+     - no op from the aimed one, early
+   * - stop at element 5, stop in element 5 or 6
+     - the first op of element 5, or an inner op of element 5 or 6
+     - all ops of element 6 and none after, early
+   * - stop in element 7 or 8
+     - an inner op of element 7 or 8
+     - all ops of element 8 and none after, early
+   * - stop after the last op
+     - the cycle of the last op
+     - all ops, not early
+   * - hold in prediction, hold in element 6
+     - an inner op of element 2 or 6
+     - no op from the aimed one, early and held
+   * - stop then hold
+     - a stop in element 5, then a hold in element 6
+     - no op from the hold, early and not held
+
+The R32 lane runs a passing ROM, a failing check, a stop in the setup, a stop
+at a random read (no SIGCHECK and no ROM fail), a stop in the cycle of the last
+read (SIGCHECK sent and its fail reported) and a hold.
 
 Holds at the end of a run
 =========================
