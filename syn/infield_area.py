@@ -14,6 +14,7 @@ SEQUENCER = "u_core.g_infield.u_infield_seq"
 REGMAP = "u_core.u_regmap"
 REGMAP_FIELDS = "u_core.u_regmap.g_ift."
 SPINE = "u_core.g_cl[{}].g_built.u_cluster.u_spine"
+REGISTERS = ("wm_gated_reg", "wm_latch_reg", "wm_regmap_field")
 EPSILON = 0.005
 
 
@@ -25,6 +26,7 @@ class Run:
         paths = {name: self.path_of(name, top, stat_path) for name in modules}
         self.instances = {}
         self.children = {}
+        self.parent = {}
         for name, data in modules.items():
             path = paths[name]
             if path in self.instances:
@@ -39,6 +41,7 @@ class Run:
                         raise ParseError(f"{stat_path}: {name} holds {cells} copies of {child}")
                     own -= float(modules[child]["area"])
                     children.append(paths[child])
+                    self.parent[paths[child]] = path
             self.instances[path] = (area_report.base_name(name), area, own)
             self.children[path] = children
         own_sum = sum(own for _, _, own in self.instances.values())
@@ -80,9 +83,14 @@ class Run:
         return parts
 
     def own_by_module(self):
+        """Sum own cells per module, a register wrapper's cells with the module that holds it."""
         totals = {}
-        for base, _, own in self.instances.values():
-            totals[base] = totals.get(base, 0.0) + own
+        for path, (_, _, own) in self.instances.items():
+            owner = path
+            while self.instances[owner][0] in REGISTERS:
+                owner = self.parent[owner]
+            module = self.instances[owner][0]
+            totals[module] = totals.get(module, 0.0) + own
         return totals
 
 
@@ -188,14 +196,15 @@ def main():
               f" {regmap_without:9.2f} {signed(rest)}")
         if sequencer is not None:
             print(f"infield: sequencer with its registers {sequencer + field_area + rest:.2f} um2:"
-                  f" wm_infield_seq {sequencer:.2f} (state, timers and both signature"
+                  f" wm_infield_seq {sequencer:.2f} (with its count and both signature"
                   f" registers), the register fields of control, period, grant wait and"
                   f" eligible mask {field_area:.2f}, and the register map's other growth"
                   f" {rest:+.2f} (sticky fail bits, decode, read multiplexer, interrupts,"
                   f" arbitration)")
 
     # Spread the whole difference over modules by their own cells
-    print("infield: additions by module, own cells summed over instances, um2")
+    print("infield: additions by module, own cells summed over instances, register wrappers"
+          " counted with the module that holds them, um2")
     own_with = built.own_by_module()
     own_without = base.own_by_module()
     summed = 0.0

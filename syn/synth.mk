@@ -65,12 +65,16 @@ $(SYNTH_VARIANTS:%=synth-%): synth-%: $(FLOW_SYNTH_DIR)%/netlist.v
 
 # Area of each collar shape from a hierarchical run of the Full reduced build, which holds
 # the only ROM. make synth runs it last and prints the Full default build's figures beside it.
+# A second run of the same build at INFIELD 0 gives the in-field additions.
 synth-full_reduced: SYNTH_DIR := build/synth_full_reduced
+synth-full_reduced: BASE_DIR := build/synth_full_reduced_infield0
 
 synth-full_reduced:
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
 	@test -f rtl/full_reduced.f || { echo "synth: missing rtl/full_reduced.f" >&2; exit 1; }
 	@test -f rtl/full_reduced.params || { echo "synth: missing rtl/full_reduced.params" >&2; exit 1; }
+	@grep -Eq '^[[:space:]]*INFIELD[[:space:]]*=[[:space:]]*1[[:space:]]*$$' rtl/full_reduced.params \
+		|| { echo "synth: rtl/full_reduced.params does not set INFIELD=1" >&2; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
 	@rm -f $(SYNTH_DIR)/*.v $(SYNTH_DIR)/*.json $(SYNTH_DIR)/*.txt $(SYNTH_DIR)/*.log
 	@date +%s > $(SYNTH_DIR)/start_time
@@ -82,6 +86,17 @@ synth-full_reduced:
 	$(PYTHON) syn/collar_area.py --top wm_mbist_full --params rtl/full_reduced.params \
 		$(if $(COLLAR_DEFAULT_STAT),--default $(COLLAR_DEFAULT_STAT)) \
 		$(SYNTH_DIR)/stat.json | tee $(SYNTH_DIR)/collar_area.txt
+	@mkdir -p $(BASE_DIR)
+	@rm -f $(BASE_DIR)/*.v $(BASE_DIR)/*.json $(BASE_DIR)/*.txt $(BASE_DIR)/*.log
+	sed -E 's/^[[:space:]]*INFIELD[[:space:]]*=.*$$/INFIELD=0/' rtl/full_reduced.params \
+		> $(BASE_DIR)/full_reduced.params
+	@echo "synth: full reduced build at INFIELD 0, reports in $(BASE_DIR)"
+	SYNTH_TOP=wm_mbist_full SYNTH_FILELIST=rtl/full_reduced.f \
+		SYNTH_PARAMS=$(BASE_DIR)/full_reduced.params SYNTH_DIR=$(BASE_DIR) TMPDIR=/tmp \
+		PNR_XP_CELLS=$(PNR_XP_CELLS) yosys -q -l $(BASE_DIR)/synth.log -c syn/synth.tcl \
+		|| { tail -n 30 $(BASE_DIR)/synth.log >&2; echo "synth: yosys failed" >&2; exit 1; }
+	$(PYTHON) syn/infield_area.py --top wm_mbist_full --params rtl/full_reduced.params \
+		$(SYNTH_DIR)/stat.json $(BASE_DIR)/stat.json | tee $(SYNTH_DIR)/infield_area.txt
 	@echo "synth: full reduced hierarchical run and report took $$(( $$(date +%s) - $$(cat $(SYNTH_DIR)/start_time) )) s"
 
 # Layout of the reduced builds, one memory per shape, through detailed route and the

@@ -184,7 +184,7 @@ workers, holds one job slot for each (`jobs=` in `dv/tests/list.txt`).
 | `make coverage` | line, branch and covergroup coverage of every simulation test on instrumented builds, per unit; not in CI, about 22 minutes with `COV_JOBS=8 COV_SIM_JOBS=4` on eight free cores |
 | `make detect` | detection of the strongest algorithm per shape and of the ROM fault models by the reference model |
 | `make bira` | the repair-analysis unit testbench on two sets of 2,000 repairable maps per shape and the special maps, with both BIRA figures and every miss |
-| `make synth` | area per unit and per collar from a run that keeps the hierarchy, then the flattened netlists of the layout flow's synthesis before and after OpenROAD's `repair_design`: the buffered Full area against the target, the Lean areas, and setup and hold per clock at the slow corner with ideal clocks, and last the area per collar of every shape, the ROM collar included, from a hierarchical run of the Full reduced build |
+| `make synth` | area per unit and per collar from a run that keeps the hierarchy, then the flattened netlists of the layout flow's synthesis before and after OpenROAD's `repair_design`: the buffered Full area against the target, the Lean areas, and setup and hold per clock at the slow corner with ideal clocks, and last the area per collar of every shape, the ROM collar included, from a hierarchical run of the Full reduced build, and the in-field additions of that build (each collar shape, each spine, the sequencer with its register fields, and every module that grew) against a second hierarchical run of it at `INFIELD` 0 |
 | `make pnr` | the OpenROAD flow on the Full and then the Lean reduced build (one memory per shape, the ROM cluster included) through detailed route, and a report per layout of cells, area, utilization, setup and hold slack per clock at both corners on the extracted layout, router DRC violations, unrouted nets, antenna violations by net, and the minimum and maximum delay of every port; `make pnr-full_reduced` and `make pnr-lean_reduced` lay out one build, and `make pnr-report-full_reduced` and `make pnr-report-lean_reduced` report an existing layout again |
 | `make gls` | the layout flow's netlist of each default build simulated in Icarus from X: reset, control outputs known, TAP, registers, MATS+ with and without a fault on one memory of each SRAM shape, the S72 functional port through SECDED, the T128 functional ports, and the unused R32 port group at 0 with its inputs driven to ones; it shares the flow synthesis in `build/flow_synth_full` and `build/flow_synth_lean` with `make synth` |
 
@@ -304,6 +304,26 @@ One collar measures 54.6 um2 on S72 (plus 57.6 um2 for its SECDED pair),
 builds hold, measures 29.7 um2 in the hierarchical run of the Full reduced
 build that `make synth` also makes, 11.0 um2 of it the MISR. The flattened
 netlist holds 71,718 cells, 1,156 of them BUFx2.
+
+The in-field additions are measured in the Full reduced build, whose
+hierarchical run at `INFIELD` 1 is compared with a second run of the same build
+at `INFIELD` 0. Each figure is the area at 1 minus the area at 0, with every
+submodule of the instance included.
+
+| part | added, um2 |
+|---|---|
+| S72 collar, with its test path and SECDED pair | 15.00 |
+| T128 collar | 38.13 |
+| S32 collar | 10.34 |
+| ROM collar | 0.00 |
+| spine of each SRAM cluster | 0.34 |
+| sequencer (`wm_infield_seq` with its signature and count registers) | 111.45 |
+| in-field register fields (control, period, grant wait, eligible mask) | 10.60 |
+| rest of the register map (sticky fail bits, decode, read data, interrupts, arbitration) | 13.31 |
+| whole build | 253.11 |
+
+The controllers take most of the remainder (53.0 um2 over four). Units without
+in-field logic move by up to 2.3 um2 either way between the two runs.
 
 The formal proofs of `make formal`, each a harness around the unit's RTL. The
 clock gates become enables of single-clock flops (`formalff -declockgate`), and
