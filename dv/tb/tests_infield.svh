@@ -51,7 +51,7 @@ end
 
 // Register access over APB
 
-task automatic ift_write(input [REG_ADDR_W-1:0] word, input [31:0] data, input string what);
+task automatic ift_write_body(input [REG_ADDR_W-1:0] word, input [31:0] data, input string what);
   bit error;
   apb_write({word, 2'b00}, data, error);
   if (error) fail($sformatf("write of 0x%08h to %s refused", data, what));
@@ -63,7 +63,7 @@ task automatic ift_write_refused(input [REG_ADDR_W-1:0] word, input [31:0] data,
   if (!error) fail($sformatf("write of 0x%08h to %s accepted, expected PSLVERR", data, what));
 endtask
 
-task automatic ift_read(input [REG_ADDR_W-1:0] word, output [31:0] data);
+task automatic ift_read_body(input [REG_ADDR_W-1:0] word, output [31:0] data);
   bit error;
   apb_read({word, 2'b00}, data, error);
   if (error) fail($sformatf("read of register 0x%03h answered with PSLVERR", {word, 2'b00}));
@@ -97,7 +97,7 @@ typedef struct {
   integer count;
 } ift_status_t;
 
-task automatic ift_status(output ift_status_t status);
+task automatic ift_status_body(output ift_status_t status);
   logic [31:0] word;
   ift_read(REG_IFT_STATUS, word);
   status.busy = word[IFT_STAT_BUSY_BIT];
@@ -107,7 +107,7 @@ task automatic ift_status(output ift_status_t status);
   status.count = word[IFT_STAT_COUNT_LSB+:IFT_COUNT_W];
 endtask
 
-task automatic ift_wait_idle(input integer limit, output ift_status_t status);
+task automatic ift_wait_idle_body(input integer limit, output ift_status_t status);
   longint start;
   start = cycle;
   ift_status(status);
@@ -218,7 +218,7 @@ function automatic [63:0] ift_mix(input [63:0] state);
   ift_mix = z ^ (z >> 31);
 endfunction
 
-task automatic ift_fill(input integer g, input longint seed);
+task automatic ift_fill_body(input integer g, input longint seed);
   logic [63:0] state;
   logic [MAX_DW-1:0] word;
   integer chunks;
@@ -253,7 +253,7 @@ function automatic [31:0] ift_digest(input integer g);
 endfunction
 
 // Compare every word with the saved contents; returns the words that differ
-task automatic ift_check_restored(input integer g, input string what, output integer differing);
+task automatic ift_check_restored_body(input integer g, input string what, output integer differing);
   logic [MAX_DW-1:0] word;
   differing = 0;
   if (ift_rom(g)) return;
@@ -306,7 +306,7 @@ task automatic ift_wait_fall(input integer g, input integer falls_before, input 
 endtask
 
 // Outcome, fail bit, count and interrupt of the test that just ended
-task automatic ift_check_outcome(input integer g, input integer expected, input integer count_before,
+task automatic ift_check_outcome_body(input integer g, input integer expected, input integer count_before,
                                  input string what);
   ift_status_t status;
   logic [31:0] word;
@@ -367,7 +367,7 @@ function automatic string ift_stop_name(input integer stop);
 endfunction
 
 // Record the measured figures of one end
-task automatic ift_record_time(input integer g, input string what);
+task automatic ift_record_time_body(input integer g, input string what);
   longint measured;
   longint to_release;
   if (u_ift.first_op_edge[g] < 0 || u_ift.fall_edge[g] < 0) begin
@@ -383,7 +383,7 @@ task automatic ift_record_time(input integer g, input string what);
   check_eq($sformatf("%s: test ops at the port", what), u_ift.ops[g], ift_ops_total(g));
 endtask
 
-task automatic ift_record_latency(input integer g, input longint from_edge, input string what);
+task automatic ift_record_latency_body(input integer g, input longint from_edge, input string what);
   longint latency;
   latency = u_ift.fall_edge[g] - from_edge;
   note($sformatf("%s: %0d cycles to the fall of ift_req, bound %0d", what, latency, ift_latency_bound(g)));
@@ -398,7 +398,7 @@ endtask
 // The memory is filled from seed, the grant comes delay edges after the request,
 // and the stop, if any, is aimed at the op count at or at the grant edge plus
 // cycles (preemption only, at < 0). expected is the outcome.
-task automatic ift_case(input integer g, input longint seed, input integer delay, input integer stop, input integer at,
+task automatic ift_case_body(input integer g, input longint seed, input integer delay, input integer stop, input integer at,
                         input [WIR_W-1:0] instruction, input integer expected, input string what);
   integer count_before;
   integer falls_before;
@@ -543,7 +543,7 @@ task automatic ift_case(input integer g, input longint seed, input integer delay
 endtask
 
 // Loss: the memory stays isolated with its request high past the hold, until LOSS_ACK
-task automatic ift_lost_release(input integer g, input integer c, input string what);
+task automatic ift_lost_release_body(input integer g, input integer c, input string what);
   ift_status_t status;
   logic [31:0] word;
   longint ack_edge;
@@ -640,6 +640,276 @@ task automatic ift_begin(input logic [63:0] eligible);
   ift_write(REG_IRQ_STATUS, '1, "IRQ_STATUS");
 endtask
 
+// Heavy tasks run in a server process each, so that every body is elaborated once
+// rather than at every call. Verilator inlines tasks into the calling process.
+
+integer ift_write_requests = 0;
+integer ift_write_served = 0;
+logic [REG_ADDR_W-1:0] ift_write_word;
+logic [31:0] ift_write_data;
+string ift_write_what;
+
+task automatic ift_write(input logic [REG_ADDR_W-1:0] word, input logic [31:0] data, input string what);
+  ift_write_word = word;
+  ift_write_data = data;
+  ift_write_what = what;
+  ift_write_requests = ift_write_requests + 1;
+  wait (ift_write_served == ift_write_requests);
+endtask
+
+initial begin : ift_write_server
+  forever begin
+    wait (ift_write_requests != ift_write_served);
+    ift_write_body(ift_write_word, ift_write_data, ift_write_what);
+    ift_write_served = ift_write_served + 1;
+  end
+end
+
+integer ift_read_requests = 0;
+integer ift_read_served = 0;
+logic [REG_ADDR_W-1:0] ift_read_word;
+logic [31:0] ift_read_data;
+
+task automatic ift_read(input logic [REG_ADDR_W-1:0] word, output logic [31:0] data);
+  ift_read_word = word;
+  ift_read_requests = ift_read_requests + 1;
+  wait (ift_read_served == ift_read_requests);
+  data = ift_read_data;
+endtask
+
+initial begin : ift_read_server
+  forever begin
+    wait (ift_read_requests != ift_read_served);
+    ift_read_body(ift_read_word, ift_read_data);
+    ift_read_served = ift_read_served + 1;
+  end
+end
+
+integer ift_status_requests = 0;
+integer ift_status_served = 0;
+ift_status_t ift_status_status;
+
+task automatic ift_status(output ift_status_t status);
+  ift_status_requests = ift_status_requests + 1;
+  wait (ift_status_served == ift_status_requests);
+  status = ift_status_status;
+endtask
+
+initial begin : ift_status_server
+  forever begin
+    wait (ift_status_requests != ift_status_served);
+    ift_status_body(ift_status_status);
+    ift_status_served = ift_status_served + 1;
+  end
+end
+
+integer ift_wait_idle_requests = 0;
+integer ift_wait_idle_served = 0;
+integer ift_wait_idle_limit;
+ift_status_t ift_wait_idle_status;
+
+task automatic ift_wait_idle(input integer limit, output ift_status_t status);
+  ift_wait_idle_limit = limit;
+  ift_wait_idle_requests = ift_wait_idle_requests + 1;
+  wait (ift_wait_idle_served == ift_wait_idle_requests);
+  status = ift_wait_idle_status;
+endtask
+
+initial begin : ift_wait_idle_server
+  forever begin
+    wait (ift_wait_idle_requests != ift_wait_idle_served);
+    ift_wait_idle_body(ift_wait_idle_limit, ift_wait_idle_status);
+    ift_wait_idle_served = ift_wait_idle_served + 1;
+  end
+end
+
+integer ift_fill_requests = 0;
+integer ift_fill_served = 0;
+integer ift_fill_g;
+longint ift_fill_seed;
+
+task automatic ift_fill(input integer g, input longint seed);
+  ift_fill_g = g;
+  ift_fill_seed = seed;
+  ift_fill_requests = ift_fill_requests + 1;
+  wait (ift_fill_served == ift_fill_requests);
+endtask
+
+initial begin : ift_fill_server
+  forever begin
+    wait (ift_fill_requests != ift_fill_served);
+    ift_fill_body(ift_fill_g, ift_fill_seed);
+    ift_fill_served = ift_fill_served + 1;
+  end
+end
+
+integer ift_check_restored_requests = 0;
+integer ift_check_restored_served = 0;
+integer ift_check_restored_g;
+string ift_check_restored_what;
+integer ift_check_restored_differing;
+
+task automatic ift_check_restored(input integer g, input string what, output integer differing);
+  ift_check_restored_g = g;
+  ift_check_restored_what = what;
+  ift_check_restored_requests = ift_check_restored_requests + 1;
+  wait (ift_check_restored_served == ift_check_restored_requests);
+  differing = ift_check_restored_differing;
+endtask
+
+initial begin : ift_check_restored_server
+  forever begin
+    wait (ift_check_restored_requests != ift_check_restored_served);
+    ift_check_restored_body(ift_check_restored_g, ift_check_restored_what, ift_check_restored_differing);
+    ift_check_restored_served = ift_check_restored_served + 1;
+  end
+end
+
+integer ift_check_outcome_requests = 0;
+integer ift_check_outcome_served = 0;
+integer ift_check_outcome_g;
+integer ift_check_outcome_expected;
+integer ift_check_outcome_count_before;
+string ift_check_outcome_what;
+
+task automatic ift_check_outcome(input integer g, input integer expected, input integer count_before, input string what);
+  ift_check_outcome_g = g;
+  ift_check_outcome_expected = expected;
+  ift_check_outcome_count_before = count_before;
+  ift_check_outcome_what = what;
+  ift_check_outcome_requests = ift_check_outcome_requests + 1;
+  wait (ift_check_outcome_served == ift_check_outcome_requests);
+endtask
+
+initial begin : ift_check_outcome_server
+  forever begin
+    wait (ift_check_outcome_requests != ift_check_outcome_served);
+    ift_check_outcome_body(ift_check_outcome_g, ift_check_outcome_expected, ift_check_outcome_count_before, ift_check_outcome_what);
+    ift_check_outcome_served = ift_check_outcome_served + 1;
+  end
+end
+
+integer ift_record_time_requests = 0;
+integer ift_record_time_served = 0;
+integer ift_record_time_g;
+string ift_record_time_what;
+
+task automatic ift_record_time(input integer g, input string what);
+  ift_record_time_g = g;
+  ift_record_time_what = what;
+  ift_record_time_requests = ift_record_time_requests + 1;
+  wait (ift_record_time_served == ift_record_time_requests);
+endtask
+
+initial begin : ift_record_time_server
+  forever begin
+    wait (ift_record_time_requests != ift_record_time_served);
+    ift_record_time_body(ift_record_time_g, ift_record_time_what);
+    ift_record_time_served = ift_record_time_served + 1;
+  end
+end
+
+integer ift_record_latency_requests = 0;
+integer ift_record_latency_served = 0;
+integer ift_record_latency_g;
+longint ift_record_latency_from_edge;
+string ift_record_latency_what;
+
+task automatic ift_record_latency(input integer g, input longint from_edge, input string what);
+  ift_record_latency_g = g;
+  ift_record_latency_from_edge = from_edge;
+  ift_record_latency_what = what;
+  ift_record_latency_requests = ift_record_latency_requests + 1;
+  wait (ift_record_latency_served == ift_record_latency_requests);
+endtask
+
+initial begin : ift_record_latency_server
+  forever begin
+    wait (ift_record_latency_requests != ift_record_latency_served);
+    ift_record_latency_body(ift_record_latency_g, ift_record_latency_from_edge, ift_record_latency_what);
+    ift_record_latency_served = ift_record_latency_served + 1;
+  end
+end
+
+integer ift_case_requests = 0;
+integer ift_case_served = 0;
+integer ift_case_g;
+longint ift_case_seed;
+integer ift_case_delay;
+integer ift_case_stop;
+integer ift_case_at;
+logic [WIR_W-1:0] ift_case_instruction;
+integer ift_case_expected;
+string ift_case_what;
+
+task automatic ift_case(input integer g, input longint seed, input integer delay, input integer stop, input integer at, input logic [WIR_W-1:0] instruction, input integer expected, input string what);
+  ift_case_g = g;
+  ift_case_seed = seed;
+  ift_case_delay = delay;
+  ift_case_stop = stop;
+  ift_case_at = at;
+  ift_case_instruction = instruction;
+  ift_case_expected = expected;
+  ift_case_what = what;
+  ift_case_requests = ift_case_requests + 1;
+  wait (ift_case_served == ift_case_requests);
+endtask
+
+initial begin : ift_case_server
+  forever begin
+    wait (ift_case_requests != ift_case_served);
+    ift_case_body(ift_case_g, ift_case_seed, ift_case_delay, ift_case_stop, ift_case_at, ift_case_instruction, ift_case_expected, ift_case_what);
+    ift_case_served = ift_case_served + 1;
+  end
+end
+
+integer ift_lost_release_requests = 0;
+integer ift_lost_release_served = 0;
+integer ift_lost_release_g;
+integer ift_lost_release_c;
+string ift_lost_release_what;
+
+task automatic ift_lost_release(input integer g, input integer c, input string what);
+  ift_lost_release_g = g;
+  ift_lost_release_c = c;
+  ift_lost_release_what = what;
+  ift_lost_release_requests = ift_lost_release_requests + 1;
+  wait (ift_lost_release_served == ift_lost_release_requests);
+endtask
+
+initial begin : ift_lost_release_server
+  forever begin
+    wait (ift_lost_release_requests != ift_lost_release_served);
+    ift_lost_release_body(ift_lost_release_g, ift_lost_release_c, ift_lost_release_what);
+    ift_lost_release_served = ift_lost_release_served + 1;
+  end
+end
+
+integer ift_case_finish_requests = 0;
+integer ift_case_finish_served = 0;
+integer ift_case_finish_g;
+integer ift_case_finish_falls_before;
+integer ift_case_finish_count_before;
+integer ift_case_finish_expected;
+string ift_case_finish_what;
+
+task automatic ift_case_finish(input integer g, input integer falls_before, input integer count_before, input integer expected, input string what);
+  ift_case_finish_g = g;
+  ift_case_finish_falls_before = falls_before;
+  ift_case_finish_count_before = count_before;
+  ift_case_finish_expected = expected;
+  ift_case_finish_what = what;
+  ift_case_finish_requests = ift_case_finish_requests + 1;
+  wait (ift_case_finish_served == ift_case_finish_requests);
+endtask
+
+initial begin : ift_case_finish_server
+  forever begin
+    wait (ift_case_finish_requests != ift_case_finish_served);
+    ift_case_finish_body(ift_case_finish_g, ift_case_finish_falls_before, ift_case_finish_count_before, ift_case_finish_expected, ift_case_finish_what);
+    ift_case_finish_served = ift_case_finish_served + 1;
+  end
+end
 // Tests
 
 // Fault-free test of one memory of each shape, run to its end
@@ -841,7 +1111,7 @@ task automatic test_ift_grant_early();
 endtask
 
 // Finish a test already started: wait for the fall, then check outcome and contents
-task automatic ift_case_finish(input integer g, input integer falls_before, input integer count_before,
+task automatic ift_case_finish_body(input integer g, input integer falls_before, input integer count_before,
                                input integer expected, input string what);
   integer differing;
   bit fell;
@@ -1520,25 +1790,35 @@ task automatic test_ift_cases(input string prefix);
 endtask
 
 task automatic run_infield_test(input string name, output bit found);
+  string kind;
+  string suffix;
+  integer shape;
+  integer split;
   found = 1'b1;
   bist_defaults();
-  case (name)
+
+  // Tests per shape end in the shape's name, and each test task has one call
+  split = -1;
+  for (int i = 0; i < name.len(); i = i + 1) if (name[i] == "_") split = i;
+  kind = name;
+  shape = -1;
+  if (split > 0) begin
+    suffix = name.substr(split + 1, name.len() - 1);
+    shape = suffix == "s72" ? SHAPE_S72 : suffix == "t128" ? SHAPE_T128 : suffix == "s32" ? SHAPE_S32 :
+            suffix == "r32" ? SHAPE_R32 : -1;
+    if (shape >= 0) kind = name.substr(0, split - 1);
+  end
+  if (shape < 0 && (kind == "ift_preempt" || kind == "ift_abort" || kind == "ift_hold" || kind == "ift_reset" ||
+                    kind == "ift_cases"))
+    kind = "";
+  case (kind)
     "ift_pass": test_ift_pass();
-    "ift_preempt_s72": test_ift_preempt(SHAPE_S72);
-    "ift_preempt_t128": test_ift_preempt(SHAPE_T128);
-    "ift_preempt_s32": test_ift_preempt(SHAPE_S32);
-    "ift_preempt_r32": test_ift_preempt(SHAPE_R32);
-    "ift_abort_s72": test_ift_abort(SHAPE_S72);
-    "ift_abort_t128": test_ift_abort(SHAPE_T128);
-    "ift_abort_s32": test_ift_abort(SHAPE_S32);
-    "ift_abort_r32": test_ift_abort(SHAPE_R32);
-    "ift_hold_s72": test_ift_hold(SHAPE_S72);
-    "ift_hold_t128": test_ift_hold(SHAPE_T128);
-    "ift_hold_s32": test_ift_hold(SHAPE_S32);
-    "ift_hold_r32": test_ift_hold(SHAPE_R32);
-    "ift_reset_s72": test_ift_reset(SHAPE_S72);
-    "ift_reset_s32": test_ift_reset(SHAPE_S32);
-    "ift_reset_r32": test_ift_reset(SHAPE_R32);
+    "ift_preempt": test_ift_preempt(shape);
+    "ift_abort": test_ift_abort(shape);
+    "ift_hold": test_ift_hold(shape);
+    "ift_reset": test_ift_reset(shape);
+    "ift_cases": test_ift_cases(shape == SHAPE_S72 ? "s72_" : shape == SHAPE_T128 ? "t128_" :
+                                shape == SHAPE_S32 ? "s32_" : "rom_");
     "ift_no_grant": test_ift_no_grant();
     "ift_grant_edges": test_ift_grant_edges();
     "ift_grant_early": test_ift_grant_early();
@@ -1546,15 +1826,10 @@ task automatic run_infield_test(input string name, output bit found);
     "ift_round_robin": test_ift_round_robin();
     "ift_refused": test_ift_refused();
     "ift_weight": test_ift_weight();
-    "ift_tick_start": test_ift_tick_meets(1'b0);
-    "ift_tick_fuse": test_ift_tick_meets(1'b1);
+    "ift_tick_start", "ift_tick_fuse": test_ift_tick_meets(kind == "ift_tick_fuse");
     "ift_repaired": test_ift_repaired();
     "ift_results_kept": test_ift_results_kept();
     "ift_checker": test_ift_checker();
-    "ift_cases_s72": test_ift_cases("s72_");
-    "ift_cases_t128": test_ift_cases("t128_");
-    "ift_cases_s32": test_ift_cases("s32_");
-    "ift_cases_r32": test_ift_cases("rom_");
     default: found = 1'b0;
   endcase
 endtask
