@@ -413,11 +413,14 @@ task automatic ift_case_body(input integer g, input longint seed, input integer 
   longint stop_edge;
   longint abort_start;
   bit fell;
+  string aim;
   ift_status_t status;
 
   c = mem_cluster(g);
-  note($sformatf("%s: memory %0d (%s), grant delay %0d, %s %s%0s", what, g, shape_name(mem_shape(g)), delay,
-                 ift_stop_name(stop), at < 0 ? "at the grant edge plus " : "at op ", $sformatf("%0d", at < 0 ? -at : at)));
+  if (stop == STOP_NONE) aim = "";
+  else if (at < 0) aim = $sformatf(", %s %0d cycles after the grant edge", ift_stop_name(stop), -at);
+  else aim = $sformatf(", %s at op %0d", ift_stop_name(stop), at);
+  note($sformatf("%s: memory %0d (%s), grant delay %0d%s", what, g, shape_name(mem_shape(g)), delay, aim));
   if (!ift_rom(g)) ift_fill(g, seed);
   ift_count(count_before);
   falls_before = u_ift.falls[g];
