@@ -305,6 +305,21 @@ task automatic ift_wait_fall(input integer g, input integer falls_before, input 
   fell = u_ift.falls[g] != falls_before;
 endtask
 
+// Wait for a request, or for a number of test ops at the port
+task automatic ift_wait_rise(input integer g);
+  longint start;
+  start = u_ift.now;
+  while (u_ift.rise_edge[g] < 0 && u_ift.now < start + 4 * IFT_TICK) @(posedge clk);
+  if (u_ift.rise_edge[g] < 0) fail($sformatf("no request for memory %0d", g));
+endtask
+
+task automatic ift_wait_ops(input integer g, input integer count);
+  longint start;
+  start = u_ift.now;
+  while (u_ift.ops[g] < count && u_ift.now < start + 4 * ift_time_bound(g)) @(posedge clk);
+  if (u_ift.ops[g] < count) fail($sformatf("memory %0d showed %0d test ops, waited for %0d", g, u_ift.ops[g], count));
+endtask
+
 // Outcome, fail bit, count and interrupt of the test that just ended
 task automatic ift_check_outcome_body(input integer g, input integer expected, input integer count_before,
                                  input string what);
@@ -435,7 +450,8 @@ task automatic ift_case_body(input integer g, input longint seed, input integer 
   landed_ops = -1;
   if (stop == STOP_ABORT || stop == STOP_HOLD || stop == STOP_RESET) begin
     if (at > 0) begin
-      while (u_ift.ops[g] < at && u_ift.falls[g] == falls_before) @(posedge clk);
+      while (u_ift.ops[g] < at && u_ift.falls[g] == falls_before && u_ift.now < u_ift.rise_edge[g] + 4 * ift_time_bound(g))
+        @(posedge clk);
     end else begin
       while (u_ift.rise_edge[g] < 0 && u_ift.falls[g] == falls_before) @(posedge clk);
       clk_wait(2);
@@ -1058,7 +1074,7 @@ task automatic test_ift_grant_edges();
   ift_count(count_before);
   falls_before = u_ift.falls[g];
   ift_kick();
-  while (u_ift.rise_edge[g] < 0) @(posedge clk);
+  ift_wait_rise(g);
 
   // Raise the grant at the edge at which the request falls
   while (u_ift.now < u_ift.rise_edge[g] + wait_cycles) @(posedge clk);
@@ -1232,7 +1248,7 @@ task automatic test_ift_refused();
   reg_write(PATH_APB, 0, REG_RUN_SEL0, 32'd1 << ift_memory(SHAPE_S32), 1'b0, "RUN_SEL0");
   reg_write(PATH_APB, 0, REG_RUN_SEL1, 32'd0, 1'b0, "RUN_SEL1");
   ift_kick();
-  while (u_ift.rise_edge[g] < 0) @(posedge clk);
+  ift_wait_rise(g);
   for (int n = 0; n < 2; n = n + 1) begin
     string when;
     when = n == 0 ? "while waiting for the grant" : "during the test";
@@ -1241,7 +1257,7 @@ task automatic test_ift_refused();
       ift_configure(64'd1 << g, IFT_WAIT_DEFAULT);
       u_ift.set_grant(g, 1);
       ift_kick();
-      while (u_ift.ops[g] < 100) @(posedge clk);
+      ift_wait_ops(g, 100);
     end
     ift_write_refused(REG_RUN_CTRL, 32'd1 << RUN_CTRL_START_BIT, $sformatf("RUN_CTRL.START %s", when));
     ift_read(REG_RUN_ERR, word);
@@ -1451,13 +1467,13 @@ task automatic test_ift_checker();
   ift_kick();
 
   // Before the grant: allowed
-  while (u_ift.rise_edge[g] < 0) @(posedge clk);
+  ift_wait_rise(g);
   flagged = u_ift.u_checker.window_requests;
   func_read(g, 3, seen, sec, ded);
   check_eq("checker flags before the grant", u_ift.u_checker.window_requests - flagged, 0);
 
   // After the grant: flagged, and dropped by the isolated collar
-  while (u_ift.ops[g] < 50) @(posedge clk);
+  ift_wait_ops(g, 50);
   u_ift.u_checker.window_expected = 1'b1;
   func_read(g, 3, seen, sec, ded);
   func_write(g, 4, random_word(g));
