@@ -639,10 +639,17 @@ Scenario and script files are in ``dv/tests/cases``.
    * - ``hold_sweep_end_safe_tap``, ``hold_sweep_end_safe_wsp``,
        ``hold_sweep_end_clamp_tap``, ``hold_sweep_end_clamp_wsp``,
        ``hold_sweep_end_intest_tap``, ``hold_sweep_end_intest_wsp``,
-       ``hold_sweep_end_abort``
+       ``hold_sweep_end_abort``, and the same names with ``s72_`` or
+       ``s32_`` after ``hold_sweep_end_``
      - WS_SAFE, WS_CLAMP and WS_INTEST over the TAP and a WSP, and
        RUN_CTRL.ABORT, swept cycle by cycle across the last read and the drain
-       of a T128 run (`Holds at the end of a run`_)
+       of a T128, S72 or S32 run (`Holds at the end of a run`_)
+   * - ``pause_end_1_abort``, ``pause_end_2_abort``, ``pause_end_3_abort``,
+       ``pause_end_1_safe_wsp``, ``pause_end_2_safe_wsp``,
+       ``pause_end_3_safe_wsp``
+     - RUN_CTRL.ABORT and WS_SAFE through a WSP in the last element and in
+       each of one, two or three trailing pause elements of a user program
+       (`Programs that end in pauses`_)
    * - ``bist_default_all``, ``bist_default_batches``, ``bist_default_notrun``
      - the default build with all 48 memories under one budget, in batches of
        three, and with memories heavier than the budget
@@ -870,9 +877,15 @@ Scenario and script files are in ``dv/tests/cases``.
    * - ``lean_hold_sweep_end_safe_tap``, ``lean_hold_sweep_end_safe_wsp``,
        ``lean_hold_sweep_end_clamp_tap``, ``lean_hold_sweep_end_clamp_wsp``,
        ``lean_hold_sweep_end_intest_tap``, ``lean_hold_sweep_end_intest_wsp``,
-       ``lean_hold_sweep_end_abort``
+       ``lean_hold_sweep_end_abort``, and the same names with ``s72_`` or
+       ``s32_`` after ``lean_hold_sweep_end_``
      - the end-of-run sweeps of the same names with the registers reached
        through WDR_REG of another cluster's WSP (`Holds at the end of a run`_)
+   * - ``lean_pause_end_1_abort``, ``lean_pause_end_2_abort``,
+       ``lean_pause_end_3_abort``, ``lean_pause_end_1_safe_wsp``,
+       ``lean_pause_end_2_safe_wsp``, ``lean_pause_end_3_safe_wsp``
+     - the trailing pause tests of the same names with the registers reached
+       through WDR_REG of cluster 0's WSP
    * - ``lean_rom_pass``, ``lean_rom_fault_cell``, ``lean_rom_bisect``,
        ``lean_rom_signature_readout``, ``lean_rom_budget``,
        ``lean_rom_refused``, ``lean_rom_stop_none``, ``lean_run_err_priority``
@@ -1205,11 +1218,13 @@ on the stop latency (a fail 4 to 24 positions after the filling op).
 Holds at the end of a run
 =========================
 
-The ``hold_sweep_end`` test runs MATS+ (fast row, solid background) on the T128 memory
-with the deepest spine, four stages in the reduced build. The fault is a
-stuck-at-0 cell at address 0, bit 77. In the model's op stream the rising
-element reads address 0 as 0, so only the last read of the falling element
-finds the cell. You can confirm it with ``op_stream`` and ``run_stream`` of
+The ``hold_sweep_end`` test runs MATS+ (fast row, solid background) on the
+memory of one SRAM shape, named by ``+SHAPE`` (``t128`` when it is not given).
+It takes the memory of that shape with the deepest spine, which in the reduced
+build has 4 stages on T128, 2 on S72 and 1 on S32. The fault is a stuck-at-0
+cell at address 0, bit 77 on T128, bit 37 on S72 and bit 13 on S32. In the
+model's op stream the rising element reads address 0 as 0, so only the last
+read of the falling element finds the cell, whichever bit is stuck. You can confirm it with ``op_stream`` and ``run_stream`` of
 the model, which return one failing read at the stream's last read position.
 A reference run without a hold must end FAIL with one FIFO entry (element 2,
 op 0, address 0), and the same run on a good memory must end PASS. Both runs
@@ -1264,6 +1279,47 @@ memory's ``test_active`` as its start. Every access and hold scan of Lean runs
 on ``tck``, so they move the scans against ``clk`` by stretching the low phase
 of one ``tck`` cycle by whole ``clk`` periods. An abort's offset is there the
 first cycle in which the engine issues no op, counted from the last read issue.
+
+Programs that end in pauses
+===========================
+
+The ``pause_end`` test loads MATS+ into program store elements 0 to 2,
+followed by one, two or three pause elements (``+PAUSES``) of 256 cycles each,
+and runs it from store element 0 (fast row, solid background) on the memory
+of cluster 2, the S32 memory of the reduced build. ``t`` is the issue of the
+final write of the falling element, the program's last op, taken from a run
+without a stop as the last op at the macro port less the spine depth. That
+run must end PASS, and its DONE must come at least the summed pause length
+after ``t``.
+
+A calibration run gives the delay from the launch of the stop to the cycle in
+which the engine sees it. Each following run aims a stop at the middle of the
+falling element and then at the middle of each trailing pause. The stop is
+RUN_CTRL.ABORT or WS_SAFE through the cluster's WSP (``+HOLD``), released once
+the controller is idle. The engine's bound checker records the first cycle in
+which the engine sees the stop, with its pause and running state, and the
+run fails unless the stop was seen in the element it was aimed at. The
+windows below are counted from ``t`` with ``C`` = 256 and hold whatever the
+element transitions cost within the specification's two idle cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stop aimed at
+     - the engine must see it
+     - result of the good memory
+   * - the falling element
+     - running, from ``t - W + 1`` to ``t - 1``
+     - ABORTED
+   * - pause ``p``
+     - in a pause, from ``t + 3 + (p - 1)(C + 2)`` to ``t + pC``
+     - PASS
+
+The expected result is taken from the end-of-run rule with the recorded
+cycle, so the result of every pause is PASS. Every stopped run must also set
+STATUS.ABORTED, and a hold must set CTRL_STATUS.WRAPPER_ABORT. The Lean forms
+reach the registers through WDR_REG of cluster 0's WSP and start each run with
+one WDR_REG write.
 
 Specification corner cases
 ==========================

@@ -174,6 +174,28 @@ module wm_march_engine_sva #(
     end
   end
 
+  // Record where the engine first saw a stop in this batch
+  logic stop_seen_q;
+  logic stop_in_pause_q;
+  logic stop_in_run_q;
+  wire  stop_first = eng_stop_req && !eng_in_idle && !stop_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_seen_q     <= 1'b0;
+      stop_in_pause_q <= 1'b0;
+      stop_in_run_q   <= 1'b0;
+    end else if (eng_start) begin
+      stop_seen_q     <= 1'b0;
+      stop_in_pause_q <= 1'b0;
+      stop_in_run_q   <= 1'b0;
+    end else if (stop_first) begin
+      stop_seen_q     <= 1'b1;
+      stop_in_pause_q <= eng_in_pause;
+      stop_in_run_q   <= eng_in_run;
+    end
+  end
+
   // Decide the end of a batch with test ops by the stop rule alone: early exactly when a
   // stop came before the last op left the spine. A fill ends a batch early by its own rule.
   a_end_follows_stop_rule :

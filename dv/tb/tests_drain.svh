@@ -6,12 +6,20 @@ localparam integer DRAIN_AFTER = 6;
 localparam integer DRAIN_HOLD_CYCLES = 24;
 
 // Stuck-at-0 cell read as 1 by the last read of the run alone. In the model's
-// MATS+ stream (fast row, solid background) on T128, address 0 is read as 0 by
-// the rising element and as 1 only by the final read of the falling element.
+// MATS+ stream (fast row, solid background) on every SRAM shape, address 0 is
+// read as 0 by the rising element and as 1 only by the final read of the
+// falling element, whichever bit is stuck.
 localparam [MAX_AW-1:0] DRAIN_FAULT_ADDRESS = 0;
-localparam integer DRAIN_FAULT_BIT = 77;
 localparam integer DRAIN_FAULT_ELEMENT = 2;
 localparam integer DRAIN_FAULT_OP = 0;
+
+function automatic integer drain_fault_bit(input integer shape);
+  case (shape)
+    SHAPE_S72: drain_fault_bit = 37;
+    SHAPE_S32: drain_fault_bit = 13;
+    default: drain_fault_bit = 77;
+  endcase
+endfunction
 
 // A failing ROM check is logged as element 2, op 0, address 0
 localparam integer DRAIN_ROM_CHECK_ELEMENT = 2;
@@ -27,6 +35,7 @@ localparam integer DRAIN_ABORT = 6;
 localparam integer DRAIN_KINDS = 7;
 
 bit drain_rom = 1'b0;
+integer drain_shape = SHAPE_T128;
 integer drain_cluster;
 integer drain_memory;
 integer drain_stages;
@@ -54,12 +63,31 @@ longint drain_done;
 longint drain_update;
 time drain_update_mark;
 
+// Read and write enables of the swept SRAM at its macro port
+function automatic bit drain_port_read();
+  integer k;
+  k = mem_local(drain_memory);
+  case (drain_shape)
+    SHAPE_S72: drain_port_read = m72_me[k] === 1'b1 && m72_we[k] === 1'b0;
+    SHAPE_S32: drain_port_read = m32_me[k] === 1'b1 && m32_we[k] === 1'b0;
+    default: drain_port_read = m128_re[k] === 1'b1;
+  endcase
+endfunction
+
+function automatic bit drain_port_write();
+  integer k;
+  k = mem_local(drain_memory);
+  case (drain_shape)
+    SHAPE_S72: drain_port_write = m72_me[k] === 1'b1 && m72_we[k] === 1'b1;
+    SHAPE_S32: drain_port_write = m32_me[k] === 1'b1 && m32_we[k] === 1'b1;
+    default: drain_port_write = m128_we[k] === 1'b1;
+  endcase
+endfunction
+
 always @(posedge clk) begin : drain_watch
   if (drain_armed && !drain_rom) begin
-    if (m128_re[mem_local(drain_memory)] === 1'b1 && test_active[drain_memory] === 1'b1) drain_last_read = cycle;
-    if ((m128_re[mem_local(drain_memory)] === 1'b1 || m128_we[mem_local(drain_memory)] === 1'b1) &&
-        test_active[drain_memory] === 1'b1)
-      drain_last_op = cycle;
+    if (drain_port_read() && test_active[drain_memory] === 1'b1) drain_last_read = cycle;
+    if ((drain_port_read() || drain_port_write()) && test_active[drain_memory] === 1'b1) drain_last_op = cycle;
   end
   if (drain_armed) begin
     if (mr32_me[mem_local(drain_memory)] === 1'b1 && test_active[drain_memory] === 1'b1 && drain_rom) begin
@@ -167,13 +195,13 @@ task automatic drain_wir(input integer kind, input [WIR_W-1:0] instruction);
   end
 endtask
 
-// Pick the T128 memory, or the ROM, with the deepest spine
+// Pick the memory of the swept shape, or the ROM, with the deepest spine
 task automatic drain_choose();
   integer c;
   integer g;
   integer shape;
   integer members;
-  shape = drain_rom ? SHAPE_R32 : SHAPE_T128;
+  shape = drain_rom ? SHAPE_R32 : drain_shape;
   drain_cluster = -1;
   for (c = 0; c < NC; c = c + 1)
     if (wm_cl_shape(CL_SHAPE, c) == shape && (drain_cluster < 0 || cluster_stages(c) > drain_stages)) begin
@@ -181,7 +209,7 @@ task automatic drain_choose();
       drain_stages = cluster_stages(c);
     end
   if (drain_cluster < 0) begin
-    fail($sformatf("build has no %s cluster", iso_either(drain_rom, "R32", "T128")));
+    fail($sformatf("build has no %s cluster", shape_name(shape)));
     finish_test();
   end
   drain_memory = wm_cl_first(CL_MEMS, drain_cluster);
@@ -198,13 +226,14 @@ endtask
 // Write the fault line where the memory model can read it
 task automatic drain_write_fault_file(input string key);
   integer fd;
-  drain_fault_file = $sformatf("build/hold_sweep_end_%s_%s.txt", LEAN ? "lean" : "full", key);
+  drain_fault_file = $sformatf("build/hold_sweep_end_%s_%s_%s.txt", LEAN ? "lean" : "full",
+                               shape_name(drain_shape), key);
   fd = $fopen(drain_fault_file, "w");
   if (fd == 0) begin
     fail($sformatf("cannot write the fault file %s", drain_fault_file));
     finish_test();
   end
-  $fdisplay(fd, "fault %0d SAF %0h %0d 0 0 0 0 0", drain_memory, DRAIN_FAULT_ADDRESS, DRAIN_FAULT_BIT);
+  $fdisplay(fd, "fault %0d SAF %0h %0d 0 0 0 0 0", drain_memory, DRAIN_FAULT_ADDRESS, drain_fault_bit(drain_shape));
   $fclose(fd);
 endtask
 
@@ -503,8 +532,8 @@ task automatic drain_lean_sweep(input integer kind, input longint issue_delay, i
 endtask
 
 // Results the specification gives for a stop seen in cycle `seen`, counted from
-// the last read issue. Before drain_final + L the batch ends early, and only a
-// T128 read that reached its collar, or that an abort let issue, can fail it.
+// the last read issue. Before drain_final + L the batch ends early, and only
+// an SRAM read that reached its collar, or that an abort let issue, can fail it.
 task automatic drain_judge(input integer kind, input longint offset, input longint seen, input [3:0] faulty_result,
                            input [3:0] good_result);
   logic [3:0] faulty_expected;
@@ -581,11 +610,25 @@ task automatic test_hold_sweep_end();
   longint good_issue;
   longint good_done;
   string kind_name;
+  string shape_key;
   integer kind;
   integer first;
   integer last;
 
   drain_armed = 1'b0;
+
+  // Take the SRAM shape to sweep, T128 unless named
+  if (!drain_rom && $value$plusargs("SHAPE=%s", shape_key)) begin
+    case (shape_key)
+      "s72": drain_shape = SHAPE_S72;
+      "t128": drain_shape = SHAPE_T128;
+      "s32": drain_shape = SHAPE_S32;
+      default: begin
+        fail($sformatf("unknown SHAPE '%s'", shape_key));
+        finish_test();
+      end
+    endcase
+  end
   drain_choose();
   drain_register_cluster = drain_cluster == 0 ? 1 : 0;
   if (LEAN) begin
@@ -606,8 +649,9 @@ task automatic test_hold_sweep_end();
     note($sformatf("ROM %0d, cluster %0d, %0d spine stages, faulty ROM with %s", drain_memory, drain_cluster, drain_stages,
                    rom_case_text(drain_rom_case)));
   end else
-    note($sformatf("memory %0d, cluster %0d, %0d spine stages, stuck-at-0 at address 0x%0h bit %0d", drain_memory,
-                   drain_cluster, drain_stages, DRAIN_FAULT_ADDRESS, DRAIN_FAULT_BIT));
+    note($sformatf("%s memory %0d, cluster %0d, %0d spine stages, stuck-at-0 at address 0x%0h bit %0d",
+                   shape_name(drain_shape), drain_memory, drain_cluster, drain_stages, DRAIN_FAULT_ADDRESS,
+                   drain_fault_bit(drain_shape)));
 
   // Choose the ways to sweep
   first = 0;
@@ -636,11 +680,215 @@ task automatic test_hold_sweep_end();
     else drain_sweep(kind, issue_delay, done_delay);
 endtask
 
+// Programs that end in pause elements. MATS+ is loaded into the store and
+// followed by one to three pauses, so the last op is the final write of the
+// falling element and every stop seen in a trailing pause comes after t + L.
+localparam integer PAUSE_END_CLUSTER = 2;
+localparam integer PAUSE_END_COUNT = 256;
+localparam integer PAUSE_END_CALIBRATION = 400;
+
+// The engine checker of the controller records the stop it first saw
+wire pause_end_stop_first =
+    u_dut.u_core.g_cl[PAUSE_END_CLUSTER].g_built.u_cluster.u_ctrl.u_engine.u_engine_sva.stop_first;
+wire pause_end_stop_in_pause =
+    u_dut.u_core.g_cl[PAUSE_END_CLUSTER].g_built.u_cluster.u_ctrl.u_engine.u_engine_sva.eng_in_pause;
+wire pause_end_stop_in_run =
+    u_dut.u_core.g_cl[PAUSE_END_CLUSTER].g_built.u_cluster.u_ctrl.u_engine.u_engine_sva.eng_in_run;
+
+longint pause_end_seen;
+bit pause_end_seen_in_pause;
+bit pause_end_seen_in_run;
+
+always @(posedge clk) begin : pause_end_watch
+  if (drain_armed && pause_end_seen < 0 && pause_end_stop_first === 1'b1) begin
+    pause_end_seen = cycle;
+    pause_end_seen_in_pause = pause_end_stop_in_pause === 1'b1;
+    pause_end_seen_in_run = pause_end_stop_in_run === 1'b1;
+  end
+end
+
+// MATS+ element words, then the trailing pauses
+function automatic [19:0] pause_end_word(input integer index, input integer pauses);
+  case (index)
+    0: pause_end_word = 20'h0_4002;
+    1: pause_end_word = 20'h0_800C;
+    2: pause_end_word = 20'h2_8009;
+    default: pause_end_word = 20'h8_0000 | PAUSE_END_COUNT;
+  endcase
+  if (index == pauses + 2) pause_end_word = pause_end_word | 20'h4_0000;
+endfunction
+
+task automatic pause_end_prepare(input integer pauses);
+  logic [31:0] word;
+  integer n;
+  reset_all();
+  mem_clear_all_faults();
+  if (LEAN) wsp_regacc_select(drain_register_cluster);
+
+  // Load the program and point CFG at store element 0
+  for (n = 0; n < pauses + 3; n = n + 1) bist_write(REG_PROG0 + n, {12'd0, pause_end_word(n, pauses)});
+  word = '0;
+  word[CFG_ALGO_LSB+:ALGO_W] = 6'd32;
+  word[CFG_ORDER_LSB+:2] = ORDER_FAST_ROW;
+  word[CFG_BG_LSB+:2] = BG_SOLID;
+  bist_write(controller_register(drain_cluster, CREG_CFG), word);
+  bist_write(REG_RUN_SEL0 + drain_memory / 32, 32'd1 << (drain_memory % 32));
+  bist_write(REG_IRQ_ENABLE, 32'd1 << (IRQ_DONE_LSB + drain_cluster));
+endtask
+
+// Start and return the rise of the memory's test_active
+task automatic pause_end_start(output longint start_cycle);
+  logic [31:0] data;
+  bit error;
+  drain_arm();
+  pause_end_seen = -1;
+  bist_access(1'b1, REG_RUN_CTRL, 32'h1, data, error);
+  if (error) fail("start refused");
+  while (drain_active < 0) @(posedge clk);
+  start_cycle = drain_active;
+endtask
+
+// One run with a stop launched `launch` cycles after the start, or none for a negative launch
+task automatic pause_end_run(input integer kind, input integer pauses, input longint launch, output longint start_cycle,
+                             output [3:0] result);
+  logic [31:0] data;
+  bit error;
+  pause_end_prepare(pauses);
+  pause_end_start(start_cycle);
+  if (launch >= 0) begin
+    if (cycle > start_cycle + launch) fail($sformatf("stop launch at %0d cycles after the start is already past", launch));
+    while (cycle < start_cycle + launch) @(posedge clk);
+    if (kind == DRAIN_ABORT) begin
+      bist_access(1'b1, REG_RUN_CTRL, 32'd1 << (RUN_CTRL_ABORT_LSB + drain_cluster), data, error);
+      if (error) fail("abort write answered with ERROR");
+    end else drain_wir(kind, drain_instruction(kind));
+  end
+  bist_wait_idle(20000);
+  drain_armed = 1'b0;
+  bist_read(REG_RESULT0 + drain_memory / 8, data);
+  result = result_of(data, drain_memory);
+
+  // Check the status bits of a stopped run, then end the hold
+  if (launch >= 0) begin
+    bist_read(REG_STATUS, data);
+    check_eq("STATUS.ABORTED after the stop", data[STATUS_ABORTED_BIT], 1'b1);
+    if (kind != DRAIN_ABORT) begin
+      bist_read(controller_register(drain_cluster, CREG_CTRL_STATUS), data);
+      check_eq("CTRL_STATUS.WRAPPER_ABORT under the hold", data[CSTAT_WRAPPER_ABORT_BIT], 1'b1);
+      drain_wir(kind, WIR_BYPASS);
+    end
+  end
+endtask
+
+task automatic test_pause_end();
+  string kind_name;
+  integer kind;
+  integer pauses;
+  integer place;
+  integer members;
+  longint start_cycle;
+  longint last_issue;
+  longint latency;
+  longint target;
+  longint low;
+  longint high;
+  logic [3:0] result;
+  logic [3:0] expected;
+  string state;
+  string aim;
+
+  drain_armed = 1'b0;
+  pause_end_seen = -1;
+  drain_cluster = PAUSE_END_CLUSTER;
+  drain_memory = wm_cl_first(CL_MEMS, drain_cluster);
+  drain_shape = wm_cl_shape(CL_SHAPE, drain_cluster);
+  drain_stages = cluster_stages(drain_cluster);
+  drain_register_cluster = 0;
+  members = wm_cl_mems(CL_MEMS, drain_cluster);
+  if (members != 1 || drain_shape == SHAPE_R32) begin
+    fail($sformatf("cluster %0d holds %0d memories of shape %s, the test needs one SRAM", drain_cluster, members,
+                   shape_name(drain_shape)));
+    finish_test();
+  end
+  if (LEAN) begin
+    bist_path = PATH_WSP;
+    bist_path_cluster = drain_register_cluster;
+  end
+  if (!$value$plusargs("PAUSES=%d", pauses)) pauses = 1;
+  if (!$value$plusargs("HOLD=%s", kind_name)) kind_name = "abort";
+  kind = -1;
+  for (integer k = 0; k < DRAIN_KINDS; k = k + 1) if (kind_name == drain_kind_key(k)) kind = k;
+  if (kind < 0 || pauses < 1 || pauses > 3) begin
+    fail($sformatf("unknown HOLD '%s' or PAUSES %0d", kind_name, pauses));
+    finish_test();
+  end
+  note($sformatf("%s memory %0d, cluster %0d, L = %0d, MATS+ and %0d pauses of %0d cycles, stopped by %s",
+                 shape_name(drain_shape), drain_memory, drain_cluster, drain_stages, pauses, PAUSE_END_COUNT,
+                 drain_kind_name(kind)));
+
+  // Measure the last op issue without a stop
+  pause_end_run(kind, pauses, -1, start_cycle, result);
+  check_eq("result without a stop", result, RES_PASS);
+  if (drain_last_op < 0 || drain_done < 0) fail("no test op or no DONE seen without a stop");
+  last_issue = drain_last_op - drain_stages - start_cycle;
+  note($sformatf("last op issued %0d cycles after the start, DONE %0d cycles after it", last_issue,
+                 drain_done - start_cycle - last_issue));
+  if (drain_done - start_cycle < last_issue + pauses * PAUSE_END_COUNT)
+    fail($sformatf("DONE %0d cycles after the last op, before the %0d pauses could end", drain_done - start_cycle -
+                   last_issue, pauses));
+
+  // Calibrate the delay from the launch to the cycle the engine sees the stop
+  pause_end_run(kind, pauses, PAUSE_END_CALIBRATION, start_cycle, result);
+  if (pause_end_seen < 0) begin
+    fail("the engine checker recorded no stop in the calibration run");
+    finish_test();
+  end
+  latency = pause_end_seen - start_cycle - PAUSE_END_CALIBRATION;
+  note($sformatf("stop seen by the engine %0d cycles after its launch", latency));
+
+  // Stop in the middle of the falling element, then in the middle of each pause
+  for (place = 0; place <= pauses; place = place + 1) begin
+    if (place == 0) begin
+      target = last_issue - memory_words(drain_memory) / 2;
+      low = last_issue - memory_words(drain_memory) + 1;
+      high = last_issue - 1;
+    end else begin
+      target = last_issue + (place - 1) * (PAUSE_END_COUNT + 2) + PAUSE_END_COUNT / 2;
+      low = last_issue + 3 + (place - 1) * (PAUSE_END_COUNT + 2);
+      high = last_issue + place * PAUSE_END_COUNT;
+    end
+    pause_end_run(kind, pauses, target - latency, start_cycle, result);
+    if (pause_end_seen < 0) begin
+      fail($sformatf("%s aimed at place %0d: the engine checker recorded no stop", drain_kind_name(kind), place));
+      continue;
+    end
+
+    // Check that the stop landed where it was aimed
+    pause_end_seen = pause_end_seen - start_cycle - last_issue;
+    state = iso_either(pause_end_seen_in_pause, "in a pause", iso_either(pause_end_seen_in_run, "running", "idle"));
+    aim = place == 0 ? "the falling element" : $sformatf("pause %0d", place);
+    note($sformatf("%s aimed at %s: seen at t %0d, %s, %s", drain_kind_name(kind), aim, pause_end_seen, state,
+                   drain_result_name(result)));
+    if (pause_end_seen < low - last_issue || pause_end_seen > high - last_issue ||
+        (place == 0 ? !pause_end_seen_in_run : !pause_end_seen_in_pause))
+      fail($sformatf("stop seen at t %0d, %s, aimed inside t %0d to t %0d in %s", pause_end_seen, state,
+                     low - last_issue, high - last_issue, aim));
+
+    // Judge by the end-of-run rule
+    expected = pause_end_seen >= drain_stages ? RES_PASS : RES_ABORTED;
+    if (result != expected)
+      fail($sformatf("%s seen at t %0d in a program with %0d trailing pauses: %s, expected %s",
+                     drain_kind_name(kind), pause_end_seen, pauses, drain_result_name(result),
+                     drain_result_name(expected)));
+  end
+endtask
+
 task automatic run_drain_test(input string name, output bit found);
   bist_defaults();
   found = 1'b1;
   case (name)
     "hold_sweep_end": test_hold_sweep_end();
+    "pause_end": test_pause_end();
     default: found = 1'b0;
   endcase
 endtask
