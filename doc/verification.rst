@@ -1279,6 +1279,9 @@ memory's ``test_active`` as its start. Every access and hold scan of Lean runs
 on ``tck``, so they move the scans against ``clk`` by stretching the low phase
 of one ``tck`` cycle by whole ``clk`` periods. An abort's offset is there the
 first cycle in which the engine issues no op, counted from the last read issue.
+Their calibration runs launch no earlier than 600 cycles after the start,
+because the write of START returns about 450 cycles after ``test_active``
+rises, which is later than a third of an S32 run.
 
 Programs that end in pauses
 ===========================

@@ -5,6 +5,10 @@ localparam integer DRAIN_BEFORE = 8;
 localparam integer DRAIN_AFTER = 6;
 localparam integer DRAIN_HOLD_CYCLES = 24;
 
+// Earliest Lean calibration launch. The WDR_REG write of START returns about
+// 450 cycles after test_active rises, later than a third of a short S32 run.
+localparam integer DRAIN_LEAN_CALIBRATION = 600;
+
 // Stuck-at-0 cell read as 1 by the last read of the run alone. In the model's
 // MATS+ stream (fast row, solid background) on every SRAM shape, address 0 is
 // read as 0 by the rising element and as 1 only by the final read of the
@@ -496,17 +500,19 @@ task automatic drain_lean_sweep(input integer kind, input longint issue_delay, i
   longint measured;
   longint unused;
   longint good_start;
+  longint calibration;
   logic [3:0] faulty_result;
   logic [3:0] good_result;
 
-  // Calibrate the scan's delay twice in the first third of the run
+  // Calibrate the scan's delay twice in the first half of the run
   note($sformatf("%s: calibration", drain_kind_name(kind)));
-  drain_lean_run(kind, 1'b0, issue_delay / 3, update_delay, stop_delay, start_cycle, good_result);
+  calibration = issue_delay / 3 < DRAIN_LEAN_CALIBRATION ? DRAIN_LEAN_CALIBRATION : issue_delay / 3;
+  drain_lean_run(kind, 1'b0, calibration, update_delay, stop_delay, start_cycle, good_result);
   check_eq($sformatf("%s in mid-run on the good memory", drain_kind_name(kind)), good_result, RES_ABORTED);
   stop_offset = stop_delay - update_delay;
   drain_calibrate_seen(kind, start_cycle, issue_delay,
-                       issue_delay / 3 + (kind == DRAIN_ABORT ? stop_delay : update_delay) - issue_delay);
-  drain_lean_run(kind, 1'b0, issue_delay / 3 + 5, update_again, stop_again, start_cycle, good_result);
+                       calibration + (kind == DRAIN_ABORT ? stop_delay : update_delay) - issue_delay);
+  drain_lean_run(kind, 1'b0, calibration + 5, update_again, stop_again, start_cycle, good_result);
   check_eq($sformatf("%s in mid-run on the good memory", drain_kind_name(kind)), good_result, RES_ABORTED);
   note($sformatf("%s: update edge %0d cycles after the launch", drain_kind_name(kind), update_delay));
   if (kind == DRAIN_ABORT) note($sformatf("abort: first cycle without an op %0d cycles after the update", stop_offset));
@@ -685,7 +691,7 @@ endtask
 // falling element and every stop seen in a trailing pause comes after t + L.
 localparam integer PAUSE_END_CLUSTER = 2;
 localparam integer PAUSE_END_COUNT = 256;
-localparam integer PAUSE_END_CALIBRATION = 400;
+localparam integer PAUSE_END_CALIBRATION = 800;
 
 // The engine checker of the controller records the stop it first saw
 wire pause_end_stop_first =
