@@ -201,6 +201,9 @@ module wm_march_engine_sva #(
 
   wire ops_after_stop = (IS_ROM == 0) && stop_seen_q && normal_fetched_q > done_at_stop_q;
 
+  // First cycle of the batch in which the engine sees a stop, read by the tests
+  wire stop_first = stop_seen && !stop_seen_q;
+
   // Decide the end of a batch with test ops by the stop rule alone: early exactly when a
   // stop came before the last op left the spine. A fill ends a batch early by its own rule.
   a_end_follows_stop_rule :
