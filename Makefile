@@ -11,8 +11,7 @@ BUILDS := full_default full_reduced lean_default lean_reduced
 RTL_FORMAT_FILES = $(sort $(shell find rtl -name '*.v' -o -name '*.vh'))
 VERIBLE_FORMAT := verible-verilog-format --flagfile=.verible-format
 
-# The testbench connects the in-field handshake of the Full top once the top has
-# those ports, and the reduced build then runs the in-field tests.
+# The Full testbench connects the in-field handshake ports of the top
 IFT_DEFINE := -DWM_INFIELD
 
 # Verilator simulation builds. The generated C++ files are compiled one by one
