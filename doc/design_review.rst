@@ -8,7 +8,8 @@ gave DR-1 to DR-12. A second review of the plan added R-1 to R-6. Each later
 change of the architecture was reviewed in the same way. The change to one fail
 CAM per repairable cluster added DR-13 to DR-17. The bit-serial repair chain,
 the second spare mapping and the area rules added DR-18 to DR-22. The ROM
-clusters and the closure decisions added DR-23 to DR-27.
+clusters and the closure decisions added DR-23 to DR-27, and the in-field test
+added DR-28 to DR-32.
 
 Every finding of high or medium severity held for the plan and was fixed in the
 specification or the design. DR-26 and DR-27 were worked through and found not
@@ -296,3 +297,53 @@ medium where it misses a target or a feature.
      - COMMIT follows START, a torn record is skipped as 45 bits and counted so
        when the append point is found.
      - ``fuse_torn_reset``, ``reset_prog_rst``, ``fuse_torn_mask_reboot``
+   * - DR-28
+     - A wrapper hold or a core reset in the test pass of an in-field test hands
+       back a memory whose words up to the current address are inverted, and
+       the fall of ``ift_req`` told the system that the memory was restored.
+     - high
+     - A hold in the test pass ends the test LOST, keeps the memory isolated
+       and ``ift_req`` high until LOSS_ACK. A hold in the prediction pass, the
+       last element or a ROM test ends ABORTED and releases at once. A fall of
+       ``ift_req`` under ``rst_n`` does not mean restored.
+     - ``ift_hold_s72``, ``ift_hold_t128``, ``ift_hold_s32``, ``ift_hold_r32``
+       (WS_SAFE, WS_CLAMP and, on S72, WS_INTEST in elements 2, 6 and 9),
+       ``ift_reset_s72``, ``ift_reset_s32``, ``ift_reset_r32``, and the hold
+       cases of ``ift_cases_s72`` and ``ift_cases_t128``
+   * - DR-29
+     - A grant that falls one cycle after it was sampled was read by the system
+       as the memory being its own again, while the collar still dropped its
+       writes.
+     - medium
+     - The memory stays idle from the rise of the grant until ``ift_req``
+       falls, whatever the grant does. Preemption latency is measured to that
+       fall, and a bound checker in the testbench flags any functional request
+       in the window.
+     - ``ift_preempt_s72``, ``ift_preempt_t128``, ``ift_preempt_s32``,
+       ``ift_preempt_r32`` (one cycle after the grant and in every element,
+       latency against ``4W + 32``), ``ift_checker``
+   * - DR-30
+     - A tick could meet a run start or a fuse programming request in the same
+       cycle, both sides seeing the other idle, so a controller or a repair
+       chain had two owners.
+     - medium
+     - Run starts, FUSE_CTRL and REPAIR_SEL writes and pending in-field
+       requests are arbitrated in one place in one cycle, and the software
+       request wins.
+     - ``ift_tick_start``, ``ift_tick_fuse``, ``ift_refused``
+   * - DR-31
+     - The handshake ports of a build without in-field test were 48 constant
+       outputs and 48 ignored inputs.
+     - low
+     - ``ift_req`` and ``ift_gnt`` are sized by ``INFIELD`` and keep one bit
+       when it is 0.
+     - ``make lint``, ``make elab``, ``make gls`` on the default builds
+   * - DR-32
+     - With two bits per read on one fail line, every read of a transparent
+       test needed a free slot after it, so 14 ops per address took 20W cycles.
+     - low
+     - In a build with ``INFIELD`` at 1 every SRAM collar has a second return
+       line with the same delay, both bits return in the read's slot, and the
+       prediction pass reads back to back. The target is ``14W + 8*11``.
+     - ``ift_pass`` (test time on every SRAM shape), ``march_unit`` (in-field
+       lanes), ``collar_infield_unit``
