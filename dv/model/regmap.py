@@ -37,13 +37,14 @@ class Register:
 
 IRQ_FIELDS = (Field("DONE", 3, 0, "controller"), Field("FAIL", 4, 4), Field("UNREPAIRABLE", 5, 5),
               Field("OVERFLOW", 6, 6), Field("FUSE_DONE", 7, 7), Field("FUSE_ERR", 8, 8),
-              Field("ABORT", 9, 9))
+              Field("ABORT", 9, 9), Field("IFT_FAIL", 10, 10, "infield"),
+              Field("IFT_OTHER", 11, 11, "infield"))
 
 GLOBAL = (
     Register("ID", 0x000, "RO", "", ID_VALUE, (Field("ID", 31, 0),)),
     Register("BUILD", 0x004, "RO", "", "build",
              (Field("NUM_CLUSTERS", 2, 0), Field("MEMORIES", 10, 4), Field("FULL", 16, 16),
-              Field("SHAPES", 25, 18))),
+              Field("INFIELD", 17, 17, "infield"), Field("SHAPES", 25, 18))),
     Register("RUN_CTRL", 0x008, "WO", "", 0,
              (Field("START", 0, 0), Field("ABORT_ALL", 1, 1), Field("ABORT", 7, 4, "controller"))),
     Register("STATUS", 0x00C, "RO", "", 0x100,
@@ -63,6 +64,18 @@ GLOBAL = (
     Register("REPAIR_DATA0", 0x034, "RO", "", 0, (Field("ROW0", 15, 0), Field("ROW1", 31, 16))),
     Register("REPAIR_DATA1", 0x038, "RO", "", 0,
              (Field("COLUMN0", 15, 0), Field("COLUMN1", 31, 16))),
+    Register("IFT_CTRL", 0x0E0, "RW", "", 0,
+             (Field("ENABLE", 0, 0), Field("KICK", 1, 1, "action"),
+              Field("LOSS_ACK", 2, 2, "action"))),
+    Register("IFT_PERIOD", 0x0E4, "RW", "", 0, (Field("PERIOD", 15, 0),)),
+    Register("IFT_WAIT", 0x0E8, "RW", "", 0x1000, (Field("WAIT", 19, 0),)),
+    Register("IFT_ELIG0", 0x0EC, "RW", "", 0, (Field("ELIGIBLE", 31, 0, "memory0"),)),
+    Register("IFT_ELIG1", 0x0F0, "RW", "", 0, (Field("ELIGIBLE", 31, 0, "memory32"),)),
+    Register("IFT_FAIL0", 0x0F4, "W1C", "", 0, (Field("FAIL", 31, 0, "memory0"),)),
+    Register("IFT_FAIL1", 0x0F8, "W1C", "", 0, (Field("FAIL", 31, 0, "memory32"),)),
+    Register("IFT_STATUS", 0x0FC, "RO", "", 0,
+             (Field("BUSY", 0, 0), Field("LOST", 1, 1), Field("OUTCOME", 6, 4),
+              Field("MEMORY", 13, 8), Field("COUNT", 31, 16))),
 )
 
 CONTROLLER = (
@@ -100,6 +113,11 @@ CONTROLLER_STRIDE = 0x40
 MAX_CONTROLLERS = 4
 FULL_ONLY = ("FUSE_CTRL", "FUSE_STATUS", "REPAIR_SEL", "REPAIR_DATA0", "REPAIR_DATA1",
              "REPAIR_STATUS")
+INFIELD_ONLY = ("IFT_CTRL", "IFT_PERIOD", "IFT_WAIT", "IFT_ELIG0", "IFT_ELIG1", "IFT_FAIL0",
+                "IFT_FAIL1", "IFT_STATUS")
+
+# Full builds that set INFIELD to 1
+INFIELD_BUILDS = ("reduced",)
 
 
 def table():
@@ -134,13 +152,20 @@ def open_mask(register, build, controller, lean):
     return sum(field.mask() for field in register.fields if field.scope == "spares")
 
 
+def has_infield(build, lean):
+    return not lean and build in INFIELD_BUILDS
+
+
 def present_mask(register, build, controller, lean):
     """Bits that exist in the build, from the fields and their scope."""
     clusters = diag.BUILDS[build]
     memories = sum(count for _, count in clusters)
     mask = 0
     for field in register.fields:
-        if field.scope == "controller":
+        if field.scope == "infield":
+            if has_infield(build, lean):
+                mask |= field.mask()
+        elif field.scope == "controller":
             for c in range(len(clusters)):
                 if c <= field.msb - field.lsb:
                     mask |= 1 << (field.lsb + c)
@@ -166,7 +191,8 @@ def reset_value(register, build, mask, lean, controller=None):
     if register.reset == "build":
         memories = sum(count for _, count in clusters)
         shapes = sum(shape.code << (18 + 2 * c) for c, (shape, _) in enumerate(clusters))
-        return len(clusters) | memories << 4 | (0 if lean else 1) << 16 | shapes
+        infield = 1 if has_infield(build, lean) else 0
+        return len(clusters) | memories << 4 | (0 if lean else 1) << 16 | infield << 17 | shapes
     return register.reset & mask
 
 
@@ -179,6 +205,8 @@ def rows_for(build, lean=False):
         if name.startswith("CTRL"):
             controller = int(name[4])
         if lean and register.name in FULL_ONLY:
+            continue
+        if register.name in INFIELD_ONLY and not has_infield(build, lean):
             continue
         absent = controller is not None and controller >= len(clusters)
         mask = 0 if absent else present_mask(register, build, controller or 0, lean)
@@ -198,6 +226,9 @@ def rows_for(build, lean=False):
             outcome = ACCEPTED
         if register.name == "REPAIR_SEL":
             stored &= ~(1 << 8)
+
+        # KICK and LOSS_ACK act when written and read 0
+        stored &= ~sum(field.mask() for field in register.fields if field.scope == "action")
         rows.append((offset // 4, name, register.kind, value, mask, stored, unsure, outcome))
     return rows
 
