@@ -157,13 +157,14 @@ def stop_end(shape, stop, cause, stages=1):
     abort runs on to the end of element 6 or 8, where every word holds its fill
     again. Elsewhere the test ends before the op. A hold always ends before the
     op, and inside the window of lost_window with the memory partly inverted.
-    The model takes every op before the stop as performed, although a hold
-    also drops the ops still on the spine.
+    A hold also drops the ops of the stages - 1 cycles before it, which are
+    still on the spine, as the end of the LOST window implies. Every op is
+    issued in the cycle after the one before it.
     """
     element = sequence(shape)[stop].element
     if cause == HOLD:
         first, last = lost_window(shape, stages)
-        return stop - 1, LOST if first <= stop <= last else ABORTED
+        return max(stop - stages, -1), LOST if first <= stop <= last else ABORTED
     outcome = PREEMPTED if cause == PREEMPT else ABORTED
     if element in RUN_ON:
         return element_end(shape, RUN_ON[element]), outcome
@@ -179,12 +180,14 @@ class Result:
     words: list
     last: int
     changed: bool
+    start: list
 
 
 def run(shape, contents, faults=(), stop=None, cause=PREEMPT, stages=1):
     """In-field test of a memory filled with contents, stopped at op stop if given."""
     memory = Memory(shape, faults)
     memory.load(dict(enumerate(contents)))
+    start = [memory.stored(address) for address in range(shape.words)]
     ops = sequence(shape)
     mask = shape.word_mask
     last, outcome = len(ops) - 1, None
@@ -210,7 +213,7 @@ def run(shape, contents, faults=(), stop=None, cause=PREEMPT, stages=1):
     if outcome is None:
         outcome = PASS if predicted == actual else FAIL
     words = [memory.stored(address) for address in range(shape.words)]
-    return Result(outcome, predicted, actual, words, last, changed)
+    return Result(outcome, predicted, actual, words, last, changed, start)
 
 
 # Detection run over the words a fault involves
@@ -415,6 +418,7 @@ DRAWS = 64
 # Memories of the reduced build and the stage count of their cluster
 MEMORIES = ((S72, 0, 2), (T128, 1, 4), (S32, 2, 1))
 ROM_MEMORY = 3
+ROM_STAGES = 3
 
 
 def stop_points(shape, stages):
@@ -460,8 +464,10 @@ def case_lines(name, shape, memory, stages, seed, faults=(), stop=None, cause=PR
     if result.outcome != LOST:
         digits = (shape.bits + 3) // 4
         width = (shape.address_bits + 3) // 4
+
+        # Compare with the words held at the grant, stuck cells included
         changed = [(address, word) for address, (word, original)
-                   in enumerate(zip(result.words, fill_words)) if word != original]
+                   in enumerate(zip(result.words, result.start)) if word != original]
         lines.append("words %08x %d" % (digest(shape, result.words), len(changed)))
         lines += ["word %0*x %0*x" % (width, address, digits, word) for address, word in changed]
     lines.append("end")
@@ -505,7 +511,7 @@ def rom_lines(rng):
             last = len(rom.READS) - 1
         else:
             outcome = PREEMPTED if cause == PREEMPT else ABORTED
-            last = stop - 1
+            last = stop - (ROM_STAGES if cause == HOLD else 1)
         lines.append("case %s %d 0 %s %d" % (name, ROM_MEMORY, outcome, CODES[outcome]))
         lines += [fault.line() for fault in faults]
         if stop is not None:
@@ -533,7 +539,8 @@ def case_text(banner):
         lines.append("memory %d %s %d %d %d %d %d" % (memory, shape.name, stages,
                                                      time_bound(shape), latency_bound(shape),
                                                      first, last))
-    lines.append("memory %d R32 3 %d %d -1 -1" % (ROM_MEMORY, ROM_TIME_BOUND, ROM_LATENCY_BOUND))
+    lines.append("memory %d R32 %d %d %d -1 -1" % (ROM_MEMORY, ROM_STAGES, ROM_TIME_BOUND,
+                                                   ROM_LATENCY_BOUND))
 
     for shape, memory, stages in MEMORIES:
         prefix = shape.name.lower() + "_"

@@ -199,8 +199,11 @@ def check_stop(shape, fill, stop, cause, stages):
         writes = [op.position for op in ops if op.write]
         lost = writes[0] <= stop <= writes[-1] + stages - 1
         check(result.outcome == (infield.LOST if lost else infield.ABORTED), label + " outcome")
-        check(result.last == stop - 1, label + " ends at once")
-        expected = hold_contents(shape, fill, stop) if in_test else fill
+
+        # The ops of the stages - 1 cycles before the hold are dropped on the spine
+        dropped = max(stop - stages + 1, 0)
+        check(result.last == dropped - 1, label + " ends at once, spine ops dropped")
+        expected = hold_contents(shape, fill, dropped) if 5 <= ops[dropped].element <= 8 else fill
         check(result.words == expected, label + " contents")
         return
     check(result.outcome == (infield.PREEMPTED if cause == PREEMPT else infield.ABORTED),
