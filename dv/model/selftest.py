@@ -144,10 +144,16 @@ def test_builds():
     check(all(R32.split(address) == rom.split(address) for address in range(R32.words)),
           "R32 address fields against the ROM model")
 
-    # BUILD register fields: NUM_CLUSTERS 2:0, MEMORIES 10:4, FULL 16, SHAPES from 18
+    # BUILD register fields: NUM_CLUSTERS 2:0, MEMORIES 10:4, FULL 16, INFIELD 17, SHAPES from 18
     row = next(r for r in regmap.rows_for("reduced") if r[1] == "BUILD")
-    check(row[3] == 4 | 4 << 4 | 1 << 16 | 0 << 18 | 1 << 20 | 2 << 22 | 3 << 24,
+    check(row[3] == 4 | 4 << 4 | 1 << 16 | 1 << 17 | 0 << 18 | 1 << 20 | 2 << 22 | 3 << 24,
           "BUILD of the reduced Full build")
+
+    # In-field registers at words 0x038 to 0x03F only in a build with in-field test
+    for build, lean, expected in (("reduced", False, 8), ("default", False, 0), ("reduced", True, 0)):
+        words = [r[0] for r in regmap.rows_for(build, lean) if r[1].startswith("IFT_")]
+        check(len(words) == expected and all(0x038 <= word <= 0x03F for word in words),
+              "in-field registers of the %s %s build" % (build, "Lean" if lean else "Full"))
     resets = {r[1]: r[3] for r in regmap.rows_for("reduced")}
     check([resets["CTRL%d.CFG" % c] for c in range(4)] == [0, 0, 0, 4],
           "CFG resets to ROM read on the R32 controller alone")
