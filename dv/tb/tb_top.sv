@@ -637,6 +637,7 @@ module tb_top;
   ) u_ift (
       .clk(clk),
       .rst_n(rst_n),
+      .func_rst_n(func_rst_n),
       .ift_req(ift_req),
       .ift_gnt(ift_gnt),
       .test_active(test_active),

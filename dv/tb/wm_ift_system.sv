@@ -7,6 +7,7 @@ module wm_ift_system #(
 ) (
     input clk,
     input rst_n,
+    input func_rst_n,
     input [NM-1:0] ift_req,
     output reg [NM-1:0] ift_gnt,
     input [NM-1:0] test_active,
@@ -91,6 +92,12 @@ module wm_ift_system #(
     active_seen[m] = 1'b0;
   endtask
 
+  // Clear the records of every memory without a request, before a kick or a tick
+  task automatic clear_idle();
+    integer m;
+    for (m = 0; m < NM; m = m + 1) if (ift_req[m] !== 1'b1) arm(m);
+  endtask
+
   // Grant a request delay edges after its rise, NEVER for no grant
   task automatic set_grant(input integer m, input integer delay);
     grant_delay[m] = delay;
@@ -131,11 +138,19 @@ module wm_ift_system #(
     latency = (preempt_edge[m] >= 0 && fall_edge[m] >= 0) ? fall_edge[m] - preempt_edge[m] : -1;
   endfunction
 
+  // The handshake exists only out of reset. Random reset values can show a
+  // request before the first clk edge, so nothing is counted in reset.
+  wire in_reset = rst_n !== 1'b1 || func_rst_n !== 1'b1;
+
   // Sample the handshake at every edge
   always @(posedge clk) begin : sample
     integer m;
     now = now + 1;
     for (m = 0; m < NM; m = m + 1) begin
+      if (in_reset) begin
+        requesting[m] = 1'b0;
+        continue;
+      end
       if (ift_req[m] && !req_seen[m]) begin
         requests[m] = requests[m] + 1;
         requesting[m] = 1'b1;
@@ -167,7 +182,7 @@ module wm_ift_system #(
       if (!test_active[m] && active_sampled[m] && active_seen[m] && active_fall_edge[m] < 0)
         active_fall_edge[m] = now - 1;
     end
-    req_seen = ift_req;
+    req_seen = in_reset ? '0 : ift_req;
     active_sampled = test_active;
   end
 
@@ -178,6 +193,11 @@ module wm_ift_system #(
   always @(negedge clk) begin : drive
     integer m;
     for (m = 0; m < NM; m = m + 1) begin
+      if (in_reset) begin
+        if (manual[m]) ift_gnt[m] <= manual_value[m];
+        else ift_gnt[m] <= 1'b0;
+        continue;
+      end
       if (ift_req[m] && !req_before[m]) begin
         arm(m);
         rise_edge[m] = now;
@@ -193,7 +213,7 @@ module wm_ift_system #(
       end
       if (preempt_at[m] >= 0 && now >= preempt_at[m] - 1 && ift_req[m]) ift_gnt[m] <= 1'b0;
     end
-    req_before = ift_req;
+    req_before = in_reset ? '0 : ift_req;
   end
 
 `ifdef WM_COVERAGE
