@@ -290,6 +290,7 @@ task automatic ift_configure(input logic [63:0] eligible, input integer wait_cyc
 endtask
 
 task automatic ift_kick();
+  u_ift.clear_idle();
   ift_write(REG_IFT_CTRL, 32'd1 << IFT_CTRL_ENABLE_BIT | 32'd1 << IFT_CTRL_KICK_BIT, "IFT_CTRL.KICK");
 endtask
 
@@ -654,6 +655,7 @@ function automatic integer ift_memory(input integer shape);
 endfunction
 
 task automatic ift_begin(input logic [63:0] eligible);
+  u_ift.clear_idle();
   mem_clear_all_faults();
   ift_configure(eligible, IFT_WAIT_DEFAULT);
   ift_write(REG_IRQ_STATUS, '1, "IRQ_STATUS");
@@ -1295,6 +1297,7 @@ task automatic test_ift_weight();
     ift_write(REG_WEIGHT0, WEIGHT_RESET, "WEIGHT0");
   end
   g = ift_memory(SHAPE_T128);
+  ift_begin(64'd1 << g);
   ift_write(REG_WEIGHT0, WEIGHT_RESET | 32'hF << (4 * g), "WEIGHT0");
   ift_write(REG_BUDGET, 15, "BUDGET");
   ift_case(g, 64'h1100, 1, STOP_NONE, 0, WIR_BYPASS, IFT_OUT_PASS, "weight equal to the budget");
@@ -1506,6 +1509,7 @@ longint ift_reaction[0:IFT_CAUSES-1];
 bit ift_reaction_known[0:IFT_CAUSES-1];
 integer ift_cases_run;
 integer ift_cases_failed;
+integer ift_case_stages[0:63];
 
 function automatic integer ift_cause_index(input string cause);
   ift_cause_index = cause == "preempt" ? 0 : cause == "abort" ? 1 : 2;
@@ -1646,8 +1650,10 @@ task automatic ift_run_case(input string lines[$], input longint tck_phase);
   longint seed;
   longint kick_edge;
   longint fire;
+  integer aim;
   logic [31:0] digest;
   logic [MAX_DW-1:0] word;
+  ift_status_t status;
   bit stopped;
   bit has_words;
   bit fell;
@@ -1703,8 +1709,15 @@ task automatic ift_run_case(input string lines[$], input longint tck_phase);
       @(negedge clk);
       kick_edge = u_ift.now + 2;
     end
-    if (cause == 2) kick_edge = ift_hold_kick(kick_edge, position, tck_phase);
-    fire = kick_edge + ift_kick_to_first + ift_op_time[position] - ift_reaction[cause];
+
+    // Aim a hold by the first op missing at the port. The ops of the L - 1 cycles
+    // before the stop are dropped on the spine, so that op is L - 1 ahead of the
+    // op in the issue register.
+    aim = position;
+    if (cause == 2) aim = position - (ift_case_stages[g] - 1);
+    if (aim < 0) aim = 0;
+    if (cause == 2) kick_edge = ift_hold_kick(kick_edge, aim, tck_phase);
+    fire = kick_edge + ift_kick_to_first + ift_op_time[aim] - ift_reaction[cause];
   end
   ift_kick_at(kick_edge);
   if (stopped) ift_fire(g, cause, fire);
@@ -1722,6 +1735,15 @@ task automatic ift_run_case(input string lines[$], input longint tck_phase);
       u_ift.hold_expected[g] = 1'b0;
     end
     ift_check_outcome(g, code, count_before, name);
+
+    // Acknowledge an unexpected loss so that the next case starts clean
+    ift_status(status);
+    if (status.lost) begin
+      note($sformatf("case %s: ended LOST, LOSS_ACK written before the next case", name));
+      ift_loss_ack();
+      ift_wait_idle(200, status);
+      ift_write(REG_IRQ_STATUS, '1, "IRQ_STATUS");
+    end
   end
   u_ift.set_preempt_edge(g, -1);
 
@@ -1786,6 +1808,7 @@ task automatic test_ift_cases(input string prefix);
       if (g < NM && latency != ift_latency_bound(g))
         fail($sformatf("memory %0d: latency bound %0d in the case file, %0d from the specification", g, latency,
                        ift_latency_bound(g)));
+      if (g >= 0 && g < 64) ift_case_stages[g] = stages;
     end
     if (line.substr(0, 4) == "case ") begin
       lines = '{};
