@@ -5,7 +5,8 @@
 localparam integer RUN_POLL_LIMIT = 200_000;
 
 function automatic [31:0] build_value();
-  build_value = (LEAN ? 32'd0 : 32'd1 << BUILD_FULL_BIT) | (NM << BUILD_MEMS_LSB) | (NC << BUILD_CLUSTERS_LSB);
+  build_value = (LEAN ? 32'd0 : 32'd1 << BUILD_FULL_BIT) | (NM << BUILD_MEMS_LSB) | (NC << BUILD_CLUSTERS_LSB) |
+                (32'(INFIELD) << BUILD_INFIELD_BIT);
   for (int c = 0; c < NC; c = c + 1)
     build_value = build_value | (32'(wm_cl_shape(CL_SHAPE, c)) << (BUILD_SHAPES_LSB + BUILD_SHAPE_W * c));
 endfunction
@@ -611,13 +612,19 @@ task automatic test_reg_map(input integer path, input integer c);
 
   // Read-write registers
   note($sformatf("register map through %s: read-write registers", path_name(path)));
-  check_rw(path, c, REG_IRQ_ENABLE, 32'h3F0 | ((1 << NC) - 1), 32'h0, "IRQ_ENABLE");
+  check_rw(path, c, REG_IRQ_ENABLE, (INFIELD ? 32'hFF0 : 32'h3F0) | ((1 << NC) - 1), 32'h0, "IRQ_ENABLE");
   check_rw(path, c, REG_BUDGET, 32'h3FF, 32'h3FF, "BUDGET");
   check_rw(path, c, REG_RUN_SEL0, sel_mask(0), 32'h0, "RUN_SEL0");
   check_rw(path, c, REG_RUN_SEL1, sel_mask(1), 32'h0, "RUN_SEL1");
   for (n = 0; n < NUM_WEIGHT_REGS; n = n + 1)
     check_rw(path, c, REG_WEIGHT0 + n, weight_mask(n), WEIGHT_RESET & weight_mask(n), $sformatf("WEIGHT%0d", n));
   for (n = 0; n < PROG_WORDS; n = n + 1) check_rw(path, c, REG_PROG0 + n, 32'hF_FFFF, 32'h0, $sformatf("PROG%0d", n));
+  if (INFIELD) begin
+    check_rw(path, c, REG_IFT_PERIOD, 32'hFFFF, 32'h0, "IFT_PERIOD");
+    check_rw(path, c, REG_IFT_WAIT, 32'hF_FFFF, 32'(IFT_WAIT_RESET), "IFT_WAIT");
+    check_rw(path, c, REG_IFT_ELIG0, sel_mask(0), 32'h0, "IFT_ELIG0");
+    check_rw(path, c, REG_IFT_ELIG1, sel_mask(1), 32'h0, "IFT_ELIG1");
+  end
   for (n = 0; n < NC; n = n + 1) begin
     check_rw(path, c, ctrl_word(n, CREG_CFG), cfg_mask(n), cfg_reset(n), $sformatf("CFG%0d", n));
     check_rw(path, c, ctrl_word(n, CREG_PAUSE), 32'hFFFF, PAUSE_RESET, $sformatf("PAUSE%0d", n));
@@ -635,6 +642,7 @@ task automatic test_reg_map(input integer path, input integer c);
   reg_write(path, c, REG_REPAIR_DATA0, 32'hFFFF_FFFF, 1'b1, "REPAIR_DATA0");
   reg_write(path, c, REG_REPAIR_DATA1, 32'hFFFF_FFFF, 1'b1, "REPAIR_DATA1");
   for (n = 0; n < NUM_RESULT_REGS; n = n + 1) reg_write(path, c, REG_RESULT0 + n, 32'hFFFF_FFFF, 1'b1, "RESULT");
+  if (INFIELD) reg_write(path, c, REG_IFT_STATUS, 32'hFFFF_FFFF, 1'b1, "IFT_STATUS");
   for (n = 0; n < NC; n = n + 1) begin
     reg_write(path, c, ctrl_word(n, CREG_DIAG_HEAD), 32'hFFFF_FFFF, 1'b1, "DIAG_HEAD");
     reg_write(path, c, ctrl_word(n, CREG_DIAG_STATUS), 32'hFFFF_FFFF, 1'b1, "DIAG_STATUS");
@@ -647,10 +655,12 @@ task automatic test_reg_map(input integer path, input integer c);
 
   // Unmapped addresses
   note($sformatf("register map through %s: unmapped addresses", path_name(path)));
-  unmapped[0] = 10'h03A;
+
+  // Words 0x038 to 0x03F hold the in-field registers in a build with in-field test
+  unmapped[0] = INFIELD ? 10'h0A0 : 10'h03A;
   unmapped[1] = 10'h00F;
-  unmapped[2] = 10'h038;
-  unmapped[3] = 10'h03F;
+  unmapped[2] = INFIELD ? REG_CTRL0 + REG_CTRL_STRIDE + 12 : 10'h038;
+  unmapped[3] = INFIELD ? 10'h1FF : 10'h03F;
   unmapped[4] = REG_CTRL0 + 11;
   unmapped[5] = REG_CTRL0 + 15;
   unmapped[6] = 10'h080;
@@ -696,6 +706,16 @@ task automatic check_reg_values(input integer path, input integer c);
   reg_expect(path, c, REG_BUDGET, BUDGET_RESET, "BUDGET");
   reg_expect(path, c, REG_RUN_SEL0, 32'h0, "RUN_SEL0");
   reg_expect(path, c, REG_RUN_SEL1, 32'h0, "RUN_SEL1");
+  if (INFIELD) begin
+    reg_expect(path, c, REG_IFT_CTRL, 32'h0, "IFT_CTRL");
+    reg_expect(path, c, REG_IFT_PERIOD, 32'h0, "IFT_PERIOD");
+    reg_expect(path, c, REG_IFT_WAIT, 32'(IFT_WAIT_RESET), "IFT_WAIT");
+    reg_expect(path, c, REG_IFT_ELIG0, 32'h0, "IFT_ELIG0");
+    reg_expect(path, c, REG_IFT_ELIG1, 32'h0, "IFT_ELIG1");
+    reg_expect(path, c, REG_IFT_FAIL0, 32'h0, "IFT_FAIL0");
+    reg_expect(path, c, REG_IFT_FAIL1, 32'h0, "IFT_FAIL1");
+    reg_expect(path, c, REG_IFT_STATUS, 32'h0, "IFT_STATUS");
+  end
   for (n = 0; n < NUM_WEIGHT_REGS; n = n + 1)
     reg_expect(path, c, REG_WEIGHT0 + n, WEIGHT_RESET & weight_mask(n), $sformatf("WEIGHT%0d", n));
   for (n = 0; n < NUM_RESULT_REGS; n = n + 1) reg_expect(path, c, REG_RESULT0 + n, 32'h0, $sformatf("RESULT%0d", n));
