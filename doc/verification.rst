@@ -569,13 +569,16 @@ Scenario and script files are in ``dv/tests/cases``.
      - what it runs and checks
    * - ``reg_apb``
      - every register's reset value, read-write bits, refused writes and
-       unmapped words, write strobes, ``pprot`` and one wait state
+       unmapped words, write strobes, ``pprot`` and one wait state. In a build
+       with in-field test the in-field registers are included
    * - ``reg_wdr_tap``, ``reg_wdr_wsp``
      - the same register checks through WDR_REG of every cluster
    * - ``reg_walk_apb``, ``reg_walk_tap``, ``reg_walk_wsp``,
        ``reg_walk_default``
      - every word of the 4 KB space read, written and read again against the
-       model's register table, W1C and a programming with nothing pending
+       model's register table, W1C and a programming with nothing pending. The
+       reduced build's table has the in-field registers, BUILD.INFIELD and IRQ
+       bits 10 and 11, and the default build's table has them unmapped or 0
    * - ``reg_run``
      - protected writes refused during a run, ``irq`` and W1C, a start during a
        run refused with RUN_ERR 1
@@ -1581,6 +1584,13 @@ edges of the request's rise and fall, the grant edge ``G``, the preemption edge
 ``Q``, the rise and fall of ``test_active`` and every test op on the macro
 port, so the tests measure latency and test time from the ports alone.
 
+The records of a memory are cleared when its request rises, and also at every
+kick and at the start of every test for each memory whose request is low, so a
+test that waits for a request or counts ops never reads the previous test's
+values. Nothing is recorded while ``rst_n`` or ``func_rst_n`` is low, because
+the handshake is defined only out of reset and a random reset value can show a
+request before the first ``clk`` edge.
+
 The checker ``wm_ift_checker`` is bound into the system model and holds these
 rules at every ``clk`` edge while ``rst_n`` is high:
 
@@ -1612,8 +1622,9 @@ Before each SRAM test the memory is filled through the backdoor with the
 reference model's fill (SplitMix64 from the case's seed), stuck cells are
 applied as the model does, and the words are saved. After every end other than
 a loss or a core reset every word must equal its saved value, and the case
-tests also compare the digest, the number of changed words and each changed
-word with the model. The figure ``FIGURE in-field contents restored`` counts
+tests also compare the digest, the number of words that differ from the saved
+ones and each such word with the model, which counts them against the fill
+with its stuck cells in place. The figure ``FIGURE in-field contents restored`` counts
 the ends so checked.
 
 Aimed events
@@ -1631,10 +1642,14 @@ test of the same memory that ran to its end they take the edge of every op on
 the port and the cycles from the kick write to the first op. Each cause is then
 calibrated once by a stop inside element 2 (element 0 on the ROM), which ends at
 the next op, so the last op on the port gives the cycles from the event to the
-controller. A hold is fired at a rising ``tck`` edge, and the kick is moved by
-up to eight cycles so that the wanted edge falls on one. The case then checks
-the model's last op against the ops on the port, which shows where the stop
-landed.
+controller. A hold also drops the ops of the ``L - 1`` cycles before it, which
+are still on the spine (``L`` stages), so a hold at position ``p`` is aimed so
+that op ``p - L + 1`` is the first one missing at the port, and the model's
+last op is ``p - L``. A hold is fired at a rising ``tck`` edge, and the kick is
+moved by up to eight cycles so that the wanted edge falls on one. The case then
+checks the model's last op against the ops on the port, which shows where the
+stop landed. A case that ends LOST against the model is acknowledged with
+LOSS_ACK, so the cases after it start from an idle sequencer.
 
 Tests
 -----
