@@ -18,7 +18,11 @@ module wm_repair_seq_sva #(
     input logic [1:0] kind,
     input logic [1:0] phase,
     input logic [6:0] io,
-    input logic sub_start
+    input logic sub_start,
+    input logic [3:0] state,
+    input logic go,
+    input logic stop_req,
+    input logic aborted
 );
 
   `include "wm_shapes.vh"
@@ -36,6 +40,40 @@ module wm_repair_seq_sva #(
   localparam logic [1:0] KIND_TENTATIVE = 2'd2;
   localparam logic [1:0] KIND_COMMIT = 2'd3;
   localparam logic [1:0] PHASE_GROUP = 2'd0;
+
+  // Sequencer states
+  localparam logic [3:0] STATE_IDLE = 4'd0;
+  localparam logic [3:0] STATE_NEXT = 4'd1;
+  localparam logic [3:0] STATE_ENABLE = 4'd2;
+  localparam logic [3:0] STATE_READ = 4'd3;
+  localparam logic [3:0] STATE_MAP = 4'd4;
+  localparam logic [3:0] STATE_WRITE = 4'd5;
+  localparam logic [3:0] STATE_SCAN = 4'd6;
+  localparam logic [3:0] STATE_SUB = 4'd7;
+  localparam logic [3:0] STATE_CHECK = 4'd8;
+  localparam logic [3:0] STATE_BIRA = 4'd9;
+  localparam logic [3:0] STATE_RELEASE = 4'd10;
+  localparam logic [3:0] STATE_REPORT = 4'd11;
+  localparam logic [3:0] STATE_RELOAD = 4'd12;
+
+  function automatic string state_name(logic [3:0] value);
+    case (value)
+      STATE_IDLE: return "IDLE";
+      STATE_NEXT: return "NEXT";
+      STATE_ENABLE: return "ENABLE";
+      STATE_READ: return "READ";
+      STATE_MAP: return "MAP";
+      STATE_WRITE: return "WRITE";
+      STATE_SCAN: return "SCAN";
+      STATE_SUB: return "SUB";
+      STATE_CHECK: return "CHECK";
+      STATE_BIRA: return "BIRA";
+      STATE_RELEASE: return "RELEASE";
+      STATE_REPORT: return "REPORT";
+      STATE_RELOAD: return "RELOAD";
+      default: return $sformatf("0x%0h", value);
+    endcase
+  endfunction
 
   typedef logic [SEG_W-1:0] seg_t;
 
@@ -155,6 +193,24 @@ module wm_repair_seq_sva #(
 
   wire writing = ch_req && ch_write;
 
+  // Record where each stop lands, read by the tests
+  // A stop lands in the first cycle the sequencer takes it. An abort is a one-cycle pulse and a
+  // hold a level, so only the cycle that sets the sequencer's abort flag counts. A stop in IDLE
+  // counts only beside the start of a repair phase, the one idle cycle that takes it.
+  wire stop_lands = stop_req && !aborted && (go || state != STATE_IDLE);
+  logic [3:0] stop_state;
+  int unsigned stop_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_state <= STATE_IDLE;
+      stop_count <= 0;
+    end else if (stop_lands) begin
+      stop_state <= state;
+      stop_count <= stop_count + 1;
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
@@ -220,5 +276,9 @@ bind wm_repair_seq wm_repair_seq_sva #(
     .kind         (seq_kind_q),
     .phase        (seq_phase_q),
     .io           (seq_io_q),
-    .sub_start    (seq_start_q && seq_in_sub)
+    .sub_start    (seq_start_q && seq_in_sub),
+    .state        (seq_state_q),
+    .go           (seq_go),
+    .stop_req     (seq_stop_req),
+    .aborted      (seq_abort_q)
 );
