@@ -228,15 +228,11 @@ task automatic script_wait_idle();
   end
 endtask
 
-// Abort once the memory's ports have shown the target for 32 cycles, then DELAY cycles more
-// The start step instead counts DELAY from the first cycle of the repair isolation, and the
-// main step from the end of the spare pass of a memory with a blank segment, once its ports
-// have stayed still for 32 cycles.
+// Wait until the memory's ports have shown the target for 32 cycles, then DELAY cycles more
 task automatic start_and_wait_step(input logic [63:0] mask, input integer g, input string step, input integer delay,
                                    input logic [63:0] target);
   integer stable;
   longint start;
-  logic [SPARE_FIELDS*16-1:0] previous;
   for (int c = 0; c < NC; c = c + 1) set_repair_bit(c, 1'b1);
   bist_select(mask);
   window_arm = window_arm + 1;
@@ -245,15 +241,6 @@ task automatic start_and_wait_step(input logic [63:0] mask, input integer g, inp
   stable = 0;
   start = cycle;
 
-  // Wait for the second isolation window of the run
-  if (step == "start") begin
-    while (!(window_count[g] == 2 && test_active[g]) && cycle - start < script_run_limit) @(posedge clk);
-    if (window_count[g] != 2) fail($sformatf("memory %0d never entered its repair phase", g));
-    else note($sformatf("memory %0d in its repair phase at cycle %0d, stopped in %0d cycles", g, cycle, delay));
-    clk_wait(delay);
-    return;
-  end
-
   while (stable < 32 && cycle - start < script_run_limit) begin
     @(posedge clk);
     if (test_active[g] && in_service(port_fields(g)) == in_service(target)) stable = stable + 1;
@@ -261,31 +248,307 @@ task automatic start_and_wait_step(input logic [63:0] mask, input integer g, inp
   end
   if (stable < 32) fail($sformatf("memory %0d never showed the %s step on its repair ports", g, step));
 
-  // Wait for the main pass, which puts back the blank segment of the memory
-  // The ports can show no spare in service while the rotation that writes the blank segment
-  // back still shifts it, so wait until they have not moved for 32 cycles.
-  if (step == "main") begin
-    stable = 0;
-    previous = port_fields(g);
-    while (stable < 32 && cycle - start < script_run_limit) begin
-      @(posedge clk);
-      if (in_service(port_fields(g)) == '0 && port_fields(g) == previous) stable = stable + 1;
-      else stable = 0;
-      previous = port_fields(g);
-    end
-    if (stable < 32) fail($sformatf("memory %0d never left its spare pass", g));
-  end
   note($sformatf("memory %0d in the %s step at cycle %0d, stopped in %0d cycles", g, step, cycle, delay));
   clk_wait(delay);
 endtask
 
-task automatic script_run_abort(input logic [63:0] mask, input integer g, input string step, input integer delay,
-                                input logic [63:0] target);
-  start_and_wait_step(mask, g, step, delay, target);
+// Repair sequencers as their checkers record them
+// Clusters 0 and 1 have spares in every Full build, so only their checkers are referenced.
+localparam integer SEQ_CLUSTERS = 2;
+localparam integer SEQ_STATE_CODES = 16;
+
+wire [3:0] seq_state_of[0:SEQ_CLUSTERS-1];
+wire [3:0] seq_stop_state_of[0:SEQ_CLUSTERS-1];
+wire [31:0] seq_stop_count_of[0:SEQ_CLUSTERS-1];
+
+assign seq_state_of[0] = u_dut.u_core.g_cl[0].g_built.u_cluster.u_ctrl.g_repair.u_seq.u_repair_seq_sva.state;
+assign seq_state_of[1] = u_dut.u_core.g_cl[1].g_built.u_cluster.u_ctrl.g_repair.u_seq.u_repair_seq_sva.state;
+assign seq_stop_state_of[0] = u_dut.u_core.g_cl[0].g_built.u_cluster.u_ctrl.g_repair.u_seq.u_repair_seq_sva.stop_state;
+assign seq_stop_state_of[1] = u_dut.u_core.g_cl[1].g_built.u_cluster.u_ctrl.g_repair.u_seq.u_repair_seq_sva.stop_state;
+assign seq_stop_count_of[0] = u_dut.u_core.g_cl[0].g_built.u_cluster.u_ctrl.g_repair.u_seq.u_repair_seq_sva.stop_count;
+assign seq_stop_count_of[1] = u_dut.u_core.g_cl[1].g_built.u_cluster.u_ctrl.g_repair.u_seq.u_repair_seq_sva.stop_count;
+
+function automatic string seq_state_name(input integer code);
+  return u_dut.u_core.g_cl[0].g_built.u_cluster.u_ctrl.g_repair.u_seq.u_repair_seq_sva.state_name(4'(code));
+endfunction
+
+function automatic integer seq_state_code(input string name);
+  for (int code = 0; code < SEQ_STATE_CODES; code = code + 1) if (seq_state_name(code) == name) return code;
+  return -1;
+endfunction
+
+// Watch one sequencer from the start of a run
+// Every sample is taken on the falling edge, and every aimed write is issued there too, so the
+// cycles of the timeline, the writes and the landings never race the flops.
+bit seq_watch;
+integer seq_cluster;
+longint seq_origin;
+integer seq_visit_state[$];
+longint seq_visit_start[$];
+longint seq_count_before;
+longint seq_landed_at;
+integer seq_landed_state;
+integer seq_landings;
+
+initial seq_watch = 1'b0;
+
+always @(negedge clk) begin : seq_watch_process
+  integer state;
+  longint count;
+  if (seq_watch) begin
+    state = seq_state_of[seq_cluster];
+    if (seq_visit_state.size() == 0 || seq_visit_state[$] != state) begin
+      seq_visit_state.push_back(state);
+      seq_visit_start.push_back(cycle - seq_origin);
+    end
+    count = seq_stop_count_of[seq_cluster];
+    if (count != seq_count_before) begin
+      seq_landings = seq_landings + int'(count - seq_count_before);
+      if (seq_landed_at < 0) begin
+        seq_landed_at = cycle - seq_origin - 1;
+        seq_landed_state = seq_stop_state_of[seq_cluster];
+      end
+      seq_count_before = count;
+    end
+  end
+end
+
+// Timeline of the earlier aborted runs, valid up to the latest landing among them
+integer seq_ref_state[$];
+longint seq_ref_start[$];
+longint seq_ref_end;
+integer seq_ref_memory;
+integer seq_abort_latency;
+integer seq_hits[0:SEQ_STATE_CODES-1];
+
+task automatic seq_forget();
+  seq_ref_state = {};
+  seq_ref_start = {};
+  seq_ref_end = -1;
+  seq_ref_memory = -1;
+endtask
+
+task automatic seq_reset_tally();
+  seq_forget();
+  seq_abort_latency = -1;
+  for (int code = 0; code < SEQ_STATE_CODES; code = code + 1) seq_hits[code] = 0;
+endtask
+
+function automatic integer seq_state_at(input integer states[$], input longint starts[$], input longint at);
+  integer state;
+  state = -1;
+  foreach (starts[n]) if (starts[n] <= at) state = states[n];
+  return state;
+endfunction
+
+// First and last cycle of a state's nth visit, or -1
+task automatic seq_find_visit(input integer states[$], input longint starts[$], input longint limit, input integer code,
+                              input integer visit, output longint first, output longint last);
+  integer seen;
+  seen = 0;
+  first = -1;
+  last = -1;
+  foreach (states[n]) begin
+    if (states[n] == code && starts[n] <= limit) begin
+      seen = seen + 1;
+      if (seen == visit) begin
+        first = starts[n];
+        last = (n + 1 < starts.size()) ? starts[n+1] - 1 : limit;
+        return;
+      end
+    end
+  end
+endtask
+
+function automatic string seq_tally();
+  string line;
+  line = "";
+  for (int code = 0; code < SEQ_STATE_CODES; code = code + 1)
+    if (seq_hits[code] > 0) line = {line, $sformatf(" %s %0d", seq_state_name(code), seq_hits[code])};
+  return line.len() > 0 ? line : " none";
+endfunction
+
+task automatic seq_run_start(input logic [63:0] mask, input integer g);
+  for (int c = 0; c < NC; c = c + 1) set_repair_bit(c, 1'b1);
+  bist_select(mask);
+  window_arm = window_arm + 1;
+  clk_wait(2);
+  bist_start();
+  @(negedge clk);
+  seq_cluster = mem_cluster(g);
+  seq_origin = cycle;
+  seq_visit_state = {};
+  seq_visit_start = {};
+  seq_count_before = seq_stop_count_of[seq_cluster];
+  seq_landed_at = -1;
+  seq_landings = 0;
+  seq_watch = 1'b1;
+endtask
+
+task automatic seq_abort_now(output longint issued);
+  issued = cycle - seq_origin;
   bist_write(REG_RUN_CTRL, 32'd1 << RUN_CTRL_ABORT_ALL_BIT);
+endtask
+
+// End the aborted run and check that its abort landed in the aimed cycles
+// A negative last cycle stands for the end of the visit that begins at the first.
+task automatic seq_run_end(input integer g, input integer code, input longint first, input longint last,
+                           input longint issued);
+  longint at;
+  integer n;
   script_wait_idle();
   clk_wait(4);
+  seq_watch = 1'b0;
+  if (last < 0) begin
+    last = cycle - seq_origin;
+    foreach (seq_visit_start[v]) if (seq_visit_start[v] > first && seq_visit_start[v] <= last) last = seq_visit_start[v] - 1;
+  end
   check_eq($sformatf("test_active of memory %0d after the abort", g), test_active[g], 1'b0);
+  if (seq_landings != 1) begin
+    fail($sformatf("%0d stops reached the sequencer of cluster %0d, one expected", seq_landings, seq_cluster));
+    return;
+  end
+  note($sformatf("abort written at cycle %0d landed in %s at cycle %0d, %0d cycles after its write", issued,
+                 seq_state_name(seq_landed_state), seq_landed_at, seq_landed_at - issued));
+  if (seq_landed_state != code || seq_landed_at < first || seq_landed_at > last)
+    fail($sformatf("abort aimed at %s in cycles %0d to %0d landed in %s at cycle %0d", seq_state_name(code), first, last,
+                   seq_state_name(seq_landed_state), seq_landed_at));
+  check_eq("state of the timeline at the landing", seq_state_at(seq_visit_state, seq_visit_start, seq_landed_at),
+           seq_landed_state);
+  seq_hits[seq_landed_state] = seq_hits[seq_landed_state] + 1;
+  note($sformatf("landings so far:%s", seq_tally()));
+
+  // Keep the write latency, which every precise aim relies on
+  if (seq_abort_latency >= 0 && seq_landed_at - issued != seq_abort_latency)
+    fail($sformatf("abort took %0d cycles to land, earlier ones %0d", seq_landed_at - issued, seq_abort_latency));
+  seq_abort_latency = int'(seq_landed_at - issued);
+
+  // Compare the timeline up to the landing with the earlier runs of this memory
+  // The first visit is the idle wait of the batch, whose first sample may fall either side of the origin.
+  if (seq_ref_memory == g) begin
+    at = seq_ref_end < seq_landed_at ? seq_ref_end : seq_landed_at;
+    n = 0;
+    while (n < seq_visit_start.size() && seq_visit_start[n] <= at) begin
+      if (n >= seq_ref_start.size() || seq_ref_start[n] > at || seq_ref_state[n] != seq_visit_state[n] ||
+          (n > 0 && seq_ref_start[n] != seq_visit_start[n])) begin
+        fail($sformatf("sequencer timeline differs from the earlier runs at cycle %0d (%s)", seq_visit_start[n],
+                       seq_state_name(seq_visit_state[n])));
+        break;
+      end
+      n = n + 1;
+    end
+    if (n < seq_ref_start.size() && seq_ref_start[n] <= at && n == seq_visit_start.size())
+      fail($sformatf("sequencer timeline stops short of the earlier runs at cycle %0d", seq_ref_start[n]));
+  end
+
+  if (seq_ref_memory != g || seq_landed_at > seq_ref_end) begin
+    seq_ref_state = seq_visit_state;
+    seq_ref_start = seq_visit_start;
+    seq_ref_end = seq_landed_at;
+    seq_ref_memory = g;
+  end
+endtask
+
+// Abort DELAY cycles into the nth visit of a state, seen live; it must land in that visit
+task automatic script_abort_in(input logic [63:0] mask, input integer g, input string name, input integer visit,
+                               input integer delay);
+  integer code;
+  integer seen;
+  longint first;
+  longint last;
+  longint issued;
+  seq_aim_check(g, name, code);
+  if (code < 0) return;
+  seq_run_start(mask, g);
+
+  // Count the visits as they begin
+  first = -1;
+  seen = 0;
+  while (first < 0 && cycle - seq_origin < script_run_limit) begin
+    @(negedge clk);
+    if (seq_visit_state.size() > seen) begin
+      seen = seq_visit_state.size();
+      seq_find_visit(seq_visit_state, seq_visit_start, cycle - seq_origin, code, visit, first, last);
+    end
+  end
+  if (first < 0) fail($sformatf("sequencer of memory %0d never made visit %0d to %s", g, visit, name));
+  else note($sformatf("%s visit %0d began at cycle %0d, abort in %0d cycles", name, visit, first, delay));
+
+  while (cycle - seq_origin < first + delay) @(negedge clk);
+  seq_abort_now(issued);
+  seq_run_end(g, code, first, -1, issued);
+endtask
+
+// Abort landing OFFSET cycles after the nth visit of a state begins, placed from the earlier timeline
+task automatic script_abort_at(input logic [63:0] mask, input integer g, input string name, input integer visit,
+                               input integer offset);
+  integer code;
+  longint first;
+  longint last;
+  longint aim;
+  longint issued;
+  integer state;
+  seq_aim_check(g, name, code);
+  if (code < 0) return;
+  first = -1;
+  if (seq_ref_memory == g) seq_find_visit(seq_ref_state, seq_ref_start, seq_ref_end, code, visit, first, last);
+  aim = first + offset;
+  if (first < 0 || seq_abort_latency < 0 || aim > seq_ref_end || aim < seq_abort_latency) begin
+    fail($sformatf("no earlier timeline of memory %0d places an abort at cycle %0d of %s visit %0d", g, offset, name,
+                   visit));
+    return;
+  end
+  state = seq_state_at(seq_ref_state, seq_ref_start, aim);
+  note($sformatf("abort aimed at cycle %0d, %s, cycle %0d of %s visit %0d", aim, seq_state_name(state), offset, name,
+                 visit));
+  seq_run_start(mask, g);
+  while (cycle - seq_origin < aim - seq_abort_latency) @(negedge clk);
+  seq_abort_now(issued);
+  seq_run_end(g, state, aim, aim, issued);
+endtask
+
+// Name a state and a memory whose sequencer has a record, or fail
+task automatic seq_aim_check(input integer g, input string name, output integer code);
+  code = seq_state_code(name);
+  if (code < 0) fail($sformatf("unknown sequencer state %s", name));
+  if (mem_cluster(g) >= SEQ_CLUSTERS) begin
+    fail($sformatf("memory %0d is in cluster %0d, whose sequencer has no record here", g, mem_cluster(g)));
+    code = -1;
+  end
+endtask
+
+// Every listed state must have taken an abort of the script
+task automatic script_abort_hits(input string tokens[$]);
+  integer code;
+  note($sformatf("landings per state:%s", seq_tally()));
+  for (int n = 1; n < tokens.size(); n = n + 1) begin
+    code = seq_state_code(tokens[n]);
+    if (code < 0) fail($sformatf("unknown sequencer state %s", tokens[n]));
+    else if (seq_hits[code] == 0) fail($sformatf("no abort landed in %s", tokens[n]));
+  end
+endtask
+
+task automatic script_run_abort(input logic [63:0] mask, input integer g, input string step, input integer delay,
+                                input logic [63:0] target);
+  longint issued;
+  integer code;
+  start_and_wait_step(mask, g, step, delay, target);
+  seq_aim_check(g, "SUB", code);
+  if (code < 0) return;
+
+  // Watch from the abort's write, which must land in the sub-run the ports show
+  @(negedge clk);
+  seq_cluster = mem_cluster(g);
+  seq_origin = cycle;
+  seq_visit_state = {};
+  seq_visit_start = {};
+  seq_count_before = seq_stop_count_of[seq_cluster];
+  seq_landed_at = -1;
+  seq_landings = 0;
+  seq_watch = 1'b1;
+  seq_abort_now(issued);
+  seq_run_end(g, code, 0, -1, issued);
+  seq_forget();
 endtask
 
 // Load one WIR instruction into a cluster through the TAP or its WSP
@@ -1312,6 +1575,12 @@ task automatic script_step(input string line);
   integer memories[$];
   split_tokens(line, tokens);
   if (tokens.size() == 0 || tokens[0].substr(0, 0) == "#") return;
+
+  // Drop the timeline of earlier aborts once anything else may change the run
+  if (!(tokens[0] inside {"abort_in", "abort_at", "abort_hits", "expect", "status", "cells", "segment", "bound", "irq",
+                          "end_run"}))
+    seq_forget();
+
   case (tokens[0])
     "preload": for (int n = 0; n < tokens[1].atoi(); n = n + 1) u_efuse.blow(tokens[2+n].atoi());
     "stuck_fuse": u_efuse.set_stuck(tokens[1].atoi());
@@ -1400,6 +1669,15 @@ task automatic script_step(input string line);
       note($sformatf("repair of memory %s aborted in its %s step", tokens[2], tokens[3]));
       script_run_abort(tokens[1].atohex(), tokens[2].atoi(), tokens[3], tokens[4].atoi(), target);
     end
+    "abort_in": begin
+      note($sformatf("repair of memory %s aborted %s cycles into %s visit %s", tokens[2], tokens[5], tokens[3], tokens[4]));
+      script_abort_in(tokens[1].atohex(), tokens[2].atoi(), tokens[3], tokens[4].atoi(), tokens[5].atoi());
+    end
+    "abort_at": begin
+      note($sformatf("repair of memory %s aborted at cycle %s of %s visit %s", tokens[2], tokens[5], tokens[3], tokens[4]));
+      script_abort_at(tokens[1].atohex(), tokens[2].atoi(), tokens[3], tokens[4].atoi(), tokens[5].atoi());
+    end
+    "abort_hits": script_abort_hits(tokens);
     "expect": check_result(tokens[1].atoi(), tokens[2].atoi());
     "status": begin
       bist_read(controller_register(tokens[1].atoi(), CREG_REPAIR_STATUS), data);
@@ -1449,6 +1727,7 @@ task automatic script_run_file(input string file);
   script_file = file;
   script_memories_with_faults = {};
   script_transient = {};
+  seq_reset_tally();
   if (!$value$plusargs("RUN_LIMIT=%d", script_run_limit)) script_run_limit = 2000000;
   fd = $fopen(file, "r");
   if (fd == 0) begin
