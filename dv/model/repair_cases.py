@@ -393,6 +393,13 @@ def script_text(script):
                     " ".join("%04x" % f for f in abort_target(state, abort[0], abort[1]))))
             run(state, lines, selected, repair, abort)
             lines.append("end_run")
+        elif kind in ("abort_in", "abort_at"):
+            selected, index, name, visit, cycles = step[1:]
+            lines.append("%s %x %d %s %d %d" % (kind, mask_of(selected), index, name, visit, cycles))
+            run(state, lines, selected, 1, (index,))
+            lines.append("end_run")
+        elif kind == "abort_hits":
+            lines.append(" ".join((kind,) + step[1:]))
         elif kind == "run_hold":
             selected, hold = step[1], step[2]
             lines.append("run_hold %x %d %s %d %s %s" % (
@@ -466,11 +473,11 @@ def dead_sense_amplifier(bit, value=0):
 
 MATS = ControllerConfig(algo=0, order=0, background=1)
 ABORT_DELAYS = (0, 1, 2, 4, 8, 16, 32, 48, 64, 96, 128, 160, 192, 224, 256, 320)
-MAIN_DELAYS = (0, 2000, 40000)
-# Abort delays one cycle apart around the one-cycle MAP and SCAN states of the spare pass.
-# They were placed from a simulation of the reduced build, so a change of the repair
-# sequencer's timing moves the states out of these windows.
-SWEEP_DELAYS = tuple(range(87, 94)) + tuple(range(179, 186))
+MAIN_DELAYS = (100, 2000, 40000)
+SWEEP_OFFSETS = tuple(range(-3, 4))
+# A blank S72 segment takes both test mappings, so its restore is the third segment write and
+# its tentative segment the fourth.
+RESTORE_WRITE, TENTATIVE_WRITE = 3, 4
 S72, T128 = diag.BUILDS["reduced"][0][0], diag.BUILDS["reduced"][1][0]
 
 
@@ -571,21 +578,45 @@ def script_list():
             "reduced", {1: {1: [cell(T128, 140, 1, 64, 1)]}},
             setup((1,)) + [("run", [1], 1, (1, where, 300)), ("program",)]))
 
-    # Aborts from the first cycle of the repair isolation through the spare pass
+    # Aborts placed on the sequencer's timeline, which the first abort of each script records
+    # up to its landing in the tentative write
+    calibrate = [("abort_in", [0], 0, "WRITE", TENTATIVE_WRITE, 0)]
     scripts.append(Script(
         "rep_abort_start", "aborts at growing delays after an S72 memory enters its repair "
-        "phase, then a repair that completes", "reduced",
+        "phase and in its main pass, then a repair that completes", "reduced",
         {1: {0: [cell(S72, 256, 3, 70, 0)]}},
-        setup((0,)) + [("run", [0], 1, (0, "start", delay)) for delay in ABORT_DELAYS]
-        + [("run", [0], 1, (0, "main", delay)) for delay in MAIN_DELAYS]
+        setup((0,)) + calibrate
+        + [("abort_at", [0], 0, "ENABLE", 1, delay) for delay in ABORT_DELAYS]
+        + [("abort_at", [0], 0, "WRITE", RESTORE_WRITE, delay) for delay in MAIN_DELAYS]
+        + [("abort_hits", "ENABLE", "READ", "WRITE", "SUB")]
         + [("run", [0], 1)]))
 
-    # Aborts one cycle apart through the short states of the spare pass
+    # Aborts one cycle apart around the segment's map and the first scan
     scripts.append(Script(
         "rep_abort_sweep", "aborts one cycle apart around the segment's map and the first "
         "scan of an S72 repair, then a repair that completes", "reduced",
         {1: {0: [cell(S72, 256, 3, 70, 0)]}},
-        setup((0,)) + [("run", [0], 1, (0, "start", delay)) for delay in SWEEP_DELAYS]
+        setup((0,)) + calibrate
+        + [("abort_at", [0], 0, "MAP", 1, offset) for offset in SWEEP_OFFSETS]
+        + [("abort_at", [0], 0, "SCAN", 1, offset) for offset in SWEEP_OFFSETS]
+        + [("abort_hits", "READ", "MAP", "WRITE", "SCAN", "SUB")]
+        + [("run", [0], 1)]))
+
+    # Aborts in the short states before the segment read and after the main pass
+    scripts.append(Script(
+        "rep_abort_next", "an abort in the cycle an S72 memory is picked for repair, then a "
+        "repair that completes", "reduced",
+        {1: {0: [cell(S72, 256, 3, 70, 0)]}},
+        setup((0,)) + calibrate + [("abort_at", [0], 0, "NEXT", 1, 0), ("abort_hits", "NEXT")]
+        + [("run", [0], 1)]))
+
+    scripts.append(Script(
+        "rep_abort_states", "aborts in the first cycle of an S72 repair's enable, check and "
+        "analysis states, then a repair that completes", "reduced",
+        {1: {0: [cell(S72, 256, 3, 70, 0)]}},
+        setup((0,)) + calibrate
+        + [("abort_at", [0], 0, name, 1, 0) for name in ("ENABLE", "CHECK", "BIRA")]
+        + [("abort_hits", "ENABLE", "CHECK", "BIRA")]
         + [("run", [0], 1)]))
 
     # A fault beside a T128 memory whose spares are all in service from the fuses
