@@ -790,9 +790,11 @@ Scenario and script files are in ``dv/tests/cases``.
      - the CAM overflow, no-cover and not-reproduced outcomes on both shapes
    * - ``repair_abort_spare``, ``repair_abort_verify``,
        ``repair_abort_spare_t128``, ``repair_abort_verify_t128``,
-       ``repair_abort_start``, ``repair_abort_sweep``
-     - aborts in the spare pass, the verify rerun and the first steps of a
-       repair, then a programming that writes no record for the memory
+       ``repair_abort_start``, ``repair_abort_sweep``,
+       ``repair_abort_states``, ``repair_abort_next``
+     - aborts in the spare pass and the verify rerun, then a programming that
+       writes no record for the memory, and aborts in the first steps of a
+       repair and in each short state of the sequencer, then a repair
    * - ``repair_hold_spare``, ``repair_hold_verify``, ``repair_hold_chain``
      - WS_SAFE through a WSP and through the TAP during a repair, and a hold
        that ends during a chain access beside traffic (default build)
@@ -973,19 +975,32 @@ The tests ``repair_overflow_t128``, ``repair_no_cover_t128``,
 ``repair_abort_verify_t128`` give the T128 shape every outcome that the S72
 tests give: CAM overflow, no cover, not reproduced and an abort in either step.
 ``repair_no_cover_s72`` gives S72 the no-cover outcome, which no other test
-reaches on that shape. ``repair_abort_start`` aborts one S72 repair at delays of
-0 to 320 cycles from the first cycle of its repair isolation, which stops it
-while the segment is read, the spares are test-mapped or the first sub-runs run,
-and then at delays of up to 40,000 cycles after its ports have dropped the
-test-mapped spares and stayed still for 32 cycles, which stops the main pass
-outside a chain rotation. Every abort ends ABORTED with the segment as read, and
-a last run repairs the memory. ``repair_abort_sweep`` repeats those checks with
-aborts written one cycle apart, at delays of 87 to 93 and 179 to 185 cycles from
-the same first cycle. On the reduced build these aborts reach the controller in
-the last cycles of the segment read, in the one-cycle MAP state, in the segment
-write, in the one-cycle SCAN state of the clean segment and in the first
-sub-run. The windows were placed from a simulation, so a change of the
-sequencer's timing can move the states out of them. ``repair_all_spares_used``
+reaches on that shape. Every repair abort is checked against the repair sequencer's own record. The
+sequencer's checker keeps the state in which the last stop landed and a count
+of landings, and it names the states. The testbench samples the sequencer's
+state on every falling edge of a run and keeps its timeline. Each abort passes
+only if exactly one stop reached the sequencer and it landed where it was
+aimed. The testbench prints each landing with its cycle and the count per state
+so far, and ``abort_hits`` fails for every listed state that took no abort.
+
+The first abort of ``repair_abort_start``, ``repair_abort_sweep``,
+``repair_abort_states`` and ``repair_abort_next`` is written in the first cycle
+of the tentative segment write, seen live, and must land in that write. Its
+timeline from the start write to the landing, and the cycles the abort took to
+land (3 over APB), then place every later abort of the script exactly. Each of
+those must land in the aimed cycle, in the state that the timeline shows there,
+and each later run must repeat the timeline up to its own landing.
+``repair_abort_start`` aborts at 0 to 320 cycles from the first cycle of ENABLE
+and at 100, 2,000 and 40,000 cycles from the start of the restore write, and
+needs landings in ENABLE, READ, WRITE and SUB. ``repair_abort_sweep`` aborts at
+every cycle from 3 before to 3 after the first cycle of MAP and of the first
+SCAN, and needs landings in READ, MAP, WRITE, SCAN and SUB.
+``repair_abort_states`` aborts in the first cycle of ENABLE, of the check of
+the main pass and of the analysis, and ``repair_abort_next`` in SQ_NEXT. Every
+abort must end ABORTED with the segment as read, and a last run repairs the
+memory. The aborts of ``repair_abort_spare`` and ``repair_abort_verify`` must
+land in the sub-run that the repair ports show.
+``repair_all_spares_used``
 loads a record that puts every T128 spare in service, so the repair of a new
 fail skips the spare pass.
 

@@ -441,10 +441,10 @@ Each line gives an open point and its reason.
   `dv/coverage/waivers.txt`, and every covergroup bin is hit. These lines are
   neither hit nor waived:
   - `wm_repair_seq.v` (93.1% of lines, 93.7% of branches): aborts that land
-    in the one-cycle states before a pass (SQ_NEXT, ENABLE), in the check of
-    the main pass and during the analysis. An APB abort arrives about three
-    cycles after its write, so `repair_abort_start` and `repair_abort_sweep`
-    cannot place one there.
+    in SQ_NEXT, ENABLE, the check of the main pass and the analysis. That
+    figure predates `repair_abort_next` and `repair_abort_states`, whose
+    aborts now land in each of these states (the checker's record shows it),
+    and `make coverage` has not been run since.
   - `wm_fuse_ctrl.v` (94.4%, 95.3%): a decode that meets the end of the array
     inside a record, a verify mismatch within one record of the end, the skip
     of a commit pass, programming of a memory whose pending flag is set
@@ -457,10 +457,15 @@ Each line gives an open point and its reason.
     ROM case, which no index reaches.
   - `wm_repair_an.v` (98.3%, 96.7%): the second spare mapping stepping past a
     row that a used spare row already serves.
-- `repair_abort_sweep` places its aborts one cycle apart in windows found
-  from one simulation of the reduced build. A change of the repair
-  sequencer's timing can move the MAP and SCAN states out of those windows
-  while the test still passes.
+- An abort that lands in SQ_NEXT, the cycle in which the sequencer picks
+  the failing memory, ends that memory FAIL and leaves REPAIR_STATUS at 0,
+  where the repair-phase rule gives ABORTED and outcome 6
+  (`repair_abort_next`, known failing).
+- An abort that lands in cycle 4 of ENABLE or later, while the isolation
+  command of a repair is still in the engine, fires the engine checker's
+  `a_late_stop_saw_end`, which stops `repair_abort_start` at that abort
+  (known failing). Whether the engine or the checker is wrong there has not
+  been settled.
 - `make gls` runs MATS+ on one memory of each SRAM shape and the S72 and T128
   functional ports at gate level, with zero delay and no SDF. Several memories
   of one controller, the other algorithms, the repair phase, fuse programming,
