@@ -22,7 +22,9 @@ module wm_repair_seq_sva #(
     input logic [3:0] state,
     input logic go,
     input logic stop_req,
-    input logic aborted
+    input logic aborted,
+    input logic picked,
+    input logic [2:0] outcome
 );
 
   `include "wm_shapes.vh"
@@ -211,9 +213,27 @@ module wm_repair_seq_sva #(
     end
   end
 
+  // Track a picked memory until its report
+  logic unreported_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unreported_q <= 1'b0;
+    else if (state == STATE_NEXT && picked) unreported_q <= 1'b1;
+    else if (state == STATE_REPORT) unreported_q <= 1'b0;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  a_picked_memory_reported :
+  assert property (state == STATE_IDLE |-> !unreported_q)
+  else $error("repair phase ended without reporting a memory it picked");
+
+  a_stop_at_pick_aborts :
+  assert property (state == STATE_NEXT && picked && (stop_req || aborted) |=>
+      state == STATE_REPORT && outcome == OUTCOME_ABORTED)
+  else $error("stop at the pick of a memory gives state %s, outcome %0d", state_name(state), outcome);
 
   a_first_mapping :
   assert property (writing && kind == KIND_TMAP && !an_second |-> ch_wdata[SEG_W-1:0] == map_first)
@@ -280,5 +300,7 @@ bind wm_repair_seq wm_repair_seq_sva #(
     .state        (seq_state_q),
     .go           (seq_go),
     .stop_req     (seq_stop_req),
-    .aborted      (seq_abort_q)
+    .aborted      (seq_abort_q),
+    .picked       (seq_fail_ext[seq_mem_q]),
+    .outcome      (seq_outcome_q)
 );

@@ -259,7 +259,12 @@ module wm_repair_seq (
 
         // pick the next failing memory in ascending order
         SQ_NEXT: begin
-          if (seq_stop) begin
+          // A stop in the cycle that picks a memory still reports it as ABORTED. Nothing is
+          // isolated or rotated yet, so the report follows at once.
+          if (seq_stop && seq_fail_ext[seq_mem_q]) begin
+            seq_state_q   <= SQ_REPORT;
+            seq_outcome_q <= OUTCOME_ABORTED;
+          end else if (seq_stop) begin
             seq_state_q <= SQ_IDLE;
             seq_done_q  <= 1'b1;
           end else if (seq_fail_ext[seq_mem_q]) begin
