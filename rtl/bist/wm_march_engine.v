@@ -277,6 +277,10 @@ module wm_march_engine #(
   wire eng_scan_go = eng_quiet_stop & ~eng_ahead & ~eng_rest_known;
   wire eng_scan_early = eng_in_scan & eng_more_ops;
   wire eng_stop_late = eng_stop_req & (eng_state_q == ENG_DRAIN) & eng_ahead;
+
+  // A command-only batch issues none of the algorithm, so a stop that finds it past its
+  // commands still ends it early.
+  wire eng_cmd_stop = eng_stop_req & eng_cmd_only & ~eng_in_idle;
   wire eng_halt = eng_stop_now | eng_fill_now;
   wire eng_issue = eng_in_run & ~eng_halt;
   wire eng_stop_hit = eng_issue & eng_stop_match;
@@ -544,7 +548,7 @@ module wm_march_engine #(
         eng_list_stop_q <= 1'b0;
       end else begin
         if ((eng_halt && !eng_quiet_stop) || eng_quiet_early || eng_scan_early || eng_stop_hit ||
-            eng_stop_late)
+            eng_stop_late || eng_cmd_stop)
           eng_early_q <= 1'b1;
         if (eng_fill_stop && !eng_in_idle) begin
           eng_early_q     <= 1'b1;
