@@ -982,6 +982,10 @@ state on every falling edge of a run and keeps its timeline. Each abort passes
 only if exactly one stop reached the sequencer and it landed where it was
 aimed. The testbench prints each landing with its cycle and the count per state
 so far, and ``abort_hits`` fails for every listed state that took no abort.
+The same checker requires that every memory the sequencer picks for repair is
+reported before the phase ends (``a_picked_memory_reported``), and that a stop
+in the cycle that picks it reports it with outcome ABORTED
+(``a_stop_at_pick_aborts``).
 
 The first abort of ``repair_abort_start``, ``repair_abort_sweep``,
 ``repair_abort_states`` and ``repair_abort_next`` is written in the first cycle
@@ -1269,7 +1273,10 @@ in every simulation. It counts the normal elements that the batch fetched and
 those it finished before its first stop, so a batch must end early exactly when
 a stop met an access still ahead of a collar or came while a fetched normal
 element had ops left. ``a_late_stop_saw_end`` requires that a batch which a
-stop leaves complete fetched the program's last element.
+stop leaves complete fetched the program's last element. The isolation and
+release steps of a repair run the engine on commands alone, without a program,
+so the engine ends such a batch early on any stop it sees. This is the stop
+rule for a stop that comes before the first read or write.
 
 Holds at the end of a run
 =========================

@@ -457,15 +457,6 @@ Each line gives an open point and its reason.
     ROM case, which no index reaches.
   - `wm_repair_an.v` (98.3%, 96.7%): the second spare mapping stepping past a
     row that a used spare row already serves.
-- An abort that lands in SQ_NEXT, the cycle in which the sequencer picks
-  the failing memory, ends that memory FAIL and leaves REPAIR_STATUS at 0,
-  where the repair-phase rule gives ABORTED and outcome 6
-  (`repair_abort_next`, known failing).
-- An abort that lands in cycle 4 of ENABLE or later, while the isolation
-  command of a repair is still in the engine, fires the engine checker's
-  `a_late_stop_saw_end`, which stops `repair_abort_start` at that abort
-  (known failing). Whether the engine or the checker is wrong there has not
-  been settled.
 - `make gls` runs MATS+ on one memory of each SRAM shape and the S72 and T128
   functional ports at gate level, with zero delay and no SDF. Several memories
   of one controller, the other algorithms, the repair phase, fuse programming,
