@@ -250,13 +250,13 @@ before the ROM cluster was added (see the known issues for the RTL of each).
 | repair phase, dead word line on T128 (298 runs) | 768,740 cycles | 773,092 | `make test` (`repair_sa_wl`) |
 | power-on load, blank array / two records | 451 / 708 cycles | 576 / 849 | `make test` (`fuse_load_time`) |
 | fuse bits after two insertions and a supersede | 88 bits used, 30 blown | 2,048 | `make test` (`fuse_two_insertions_reboot`) |
-| standard-cell area, flattened Full default netlist of the layout flow after `repair_design` (76,809 cells) | 8,227 um2 | 7,081 um2 | `make synth` |
-| the same netlist as synthesized, before buffering (71,718 cells), and the run that keeps the hierarchy | 7,083 / 7,053 um2 | none | `make synth` |
+| standard-cell area, flattened Full default netlist of the layout flow after `repair_design` (77,049 cells) | 8,250 um2 | 7,081 um2 | `make synth` |
+| the same netlist as synthesized, before buffering (71,988 cells), and the run that keeps the hierarchy | 7,119 / 7,073 um2 | none | `make synth` |
 | the same three figures with the xp drive strengths left out, on the RTL before the lag counter's op index had a reset | 9,527 / 8,304 / 7,896 um2 | 7,081 um2 on the buffered netlist | `make synth PNR_XP_CELLS=0` |
-| standard-cell area, Lean default: after `repair_design` (58,021 cells), flattened (53,922 cells), run that keeps the hierarchy | 6,078 / 5,076 / 5,372 um2 | none | `make synth` |
-| area of the asynchronous resets on the lag, diagnosis, BIRA and scheduler counters, against the RTL without them: Full buffered / synthesized / hierarchical, Lean the same | +44.2 / +36.4 / +45.0 um2, +15.6 / +13.3 / +14.0 um2 | none | `make synth` |
-| worst slack after `repair_design`, slow corner, ideal clocks, Full default: setup clk 2.22 ns, tck 20 ns, paths under a maximum-delay exception; hold clk, tck; recovery / removal | 0 ps (a program-store latch borrowing), +5,635 ps, +303 ps; +59.9 ps, +66.6 ps; +1,849 / +287 ps; total negative slack 0 | 0 | `make synth` |
-| the same for the Lean default | 0 ps, +5,577 ps, +324 ps; +59.9 ps, +66.6 ps; +1,953 / +187 ps; total negative slack 0 | 0 | `make synth` |
+| standard-cell area, Lean default: after `repair_design` (58,270 cells), flattened (54,154 cells), run that keeps the hierarchy | 6,103 / 5,101 / 5,392 um2 | none | `make synth` |
+| area of the asynchronous resets on every counter and index that sequences a state machine or decides when something ends (engine, lag counter, diagnosis, BIRA, scheduler), against version 1.1: Full buffered / synthesized / hierarchical, Lean the same | +68.0 / +71.9 / +65.1 um2, +40.1 / +38.1 / +34.5 um2 | none | `make synth` |
+| worst slack after `repair_design`, slow corner, ideal clocks, Full default: setup clk 2.22 ns, tck 20 ns, paths under a maximum-delay exception; hold clk, tck; recovery / removal | 0 ps (a program-store latch borrowing), +5,620 ps, +278 ps; +49.7 ps, +66.6 ps; +1,841 / +293 ps; total negative slack 0 | 0 | `make synth` |
+| the same for the Lean default | 0 ps, +5,609 ps, +300 ps; +49.8 ps, +66.6 ps; +1,932 / +210 ps; total negative slack 0 | 0 | `make synth` |
 | ports with a minimum and a maximum delay, Full / Lean | 17,358 of 17,358, 16,241 of 16,241 | all | `make synth` |
 | Full reduced layout (one memory per shape, four clusters with the ROM), routed: cells, standard-cell area, utilization | 28,218 cells, 3,165 um2, 46.9% (373 hold buffers, 38.1 um2) | none | `make pnr-full_reduced` |
 | the same layout: router DRC violations, unrouted nets, antenna violations, data ports with a minimum and a maximum delay | 0, 0, 0, 1,339 of 1,339 | 0, 0, 0, all | `make pnr-full_reduced` |
@@ -274,7 +274,7 @@ before the ROM cluster was added (see the known issues for the RTL of each).
 | the same layout: router DRC violations, unrouted nets, antenna violations, data ports with a minimum and a maximum delay | 0, 0, 0, 1,039 of 1,039 | 0, 0, 0, all | `make pnr-lean_reduced PNR_XP_CELLS=0` |
 | the same layout, worst setup / hold slack at the slow corner: clk, tck, maximum-delay paths, recovery / removal | 0 ps (the same latch) / +37.4 ps, +5,616 / +64.3 ps, +362 ps, +1,520 / +167 ps; total negative slack 0 | 0 | `make pnr-lean_reduced PNR_XP_CELLS=0` |
 | the same at the fast corner | 0 ps / +10.5 ps, +5,815 / +28.6 ps, +870 ps, +1,866 / +76 ps; total negative slack 0 | 0 | `make pnr-lean_reduced PNR_XP_CELLS=0` |
-| gate-level simulation of the layout flow's netlists from X in Icarus: Full (71,718 cells) and Lean (53,922 cells) | both pass, 0 errors, no unknown control output after reset, Full in 527 s at a load of about 13 and Lean in 144 s | pass | `make gls` |
+| gate-level simulation of the layout flow's netlists from X in Icarus: Full (71,988 cells) and Lean (54,154 cells) | both pass, 0 errors, 0 X reports, no unknown control output after reset, Full in 292 s and Lean in 165 s | pass | `make gls` |
 | line and branch coverage per unit over the whole list, Full and Lean builds merged | every unit at 90% or with each miss waived, lowest `wm_repair_seq` 93.1% / 93.7%, the ROM collar 25 of 25 lines and 14 of 14 branches; every covergroup bin hit (run x shape x order x background 180/180, repair outcome x shape 12/12, CAM overflow by op 6/6, fuse errors 4/4, reset x programming phase 18/18, reset x load phase 15/15, ROM runs 7/7, ROM refusals 5/5, ROM collar events 6/6, resets in a ROM run 3/3) | 90% | `make coverage` |
 | unit proofs: diagnosis FIFO, register crossing, fail CAM, repair chain, fuse controller (blown, commit) | 12 tasks proved, 79 s beside the tests and mutants in `.ci/run` | all proved within 5 min | `make formal` |
 | tests | 253 of 253 passed, none listed known failing | all pass | `make test` in `.ci/run` |
@@ -313,14 +313,14 @@ fanout, slew and capacitance without placement, and `make synth` times that
 same netlist. Plain `repair_design` leaves cells without a location alone, so
 its pre-placement round does the buffering, with wires that add no load. The
 table per unit comes from the `make synth` run that keeps the hierarchy, whose
-sum is 7,053 um2. The allowances are for that run.
+sum is 7,073 um2. The allowances are for that run.
 
 | part | area, um2 | allowance, um2 |
 |---|---|---|
 | 48 collars (test mux, compare, isolation, readout mask, pipeline flops) | 1,864 | 2,100 |
 | 16 SECDED encoder and decoder pairs with their INTEST multiplexers | 921 | 1,000 |
 | spines and return lines | 148 | 100 |
-| four controllers with FIFO, fetch, repair sequencer and program store | 1,256 | 1,170 |
+| four controllers with FIFO, fetch, repair sequencer and program store | 1,276 | 1,170 |
 | TAP, 1500 network, wrappers, WBR cells, INTEST registers | 339 | 320 |
 | register map, APB, scheduler | 660 | 600 |
 | three fail CAMs with spare records, three BIRA engines | 977 | 700 |
@@ -359,9 +359,9 @@ chain not with more than three memories (each `.sby` gives its reason).
 Each line gives an open point and its reason.
 
 - The area target is missed. The buffered, flattened Full default measures
-  8,227 um2 against 7,081 um2 (`make synth`, xp drive strengths used). As
-  synthesized it measures 7,083 um2, and the pre-placement round of
-  `repair_design` adds 1,143 um2. On an earlier netlist without the xp cells, a
+  8,250 um2 against 7,081 um2 (`make synth`, xp drive strengths used). As
+  synthesized it measures 7,119 um2, and the pre-placement round of
+  `repair_design` adds 1,131 um2. On an earlier netlist without the xp cells, a
   trace of that round's changes found 7,192 inserted buffers, all from its gain
   buffering and none for a slew, capacitance or fanout violation (827 um2, of
   which 515 um2 on nets of more than ten loads), and 11,315 upsized cells,
@@ -370,19 +370,23 @@ Each line gives an open point and its reason.
   INTEST enable, the T128 output hold, `test_active` into the macro
   multiplexers, the class values into the write data). Eight of the ten rows of
   the run that keeps the hierarchy are over their allowances, and that run
-  sums to 7,053 um2 against 6,700 um2. The three largest overruns are the fail
+  sums to 7,073 um2 against 6,700 um2. The three largest overruns are the fail
   CAMs and BIRA engines (977 against 700 um2), the repair chains (538 against
-  430 um2) and the controllers (1,256 against 1,170 um2). The rest of the CAM
+  430 um2) and the controllers (1,276 against 1,170 um2). The rest of the CAM
   row is the BIRA feed multiplexer and the per-order marks, and the controller
   row is the program-store read multiplexer, the readout window and the
   engine's element register. The best figure reached is 8,170 um2, on the RTL
   before the fetch pointer and the lag counter's op index had their resets.
-  The asynchronous resets on the lag counter's last op index, the diagnosis
-  skip, bit and hold counters, the BIRA counters and per-order marks and the
-  scheduler's batch weights add 44.2 um2 to the buffered figure and 45.0 um2
-  to the run that keeps the hierarchy (`make synth`, against the RTL without
-  them). Of the 45.0 um2, the BIRA engines take 34.5 um2 (28.3 um2 of it the
-  15 order units), the controllers 9.8 um2 and the scheduler 0.8 um2.
+  The asynchronous resets on every counter and index that sequences a state
+  machine or decides when something ends (the engine's op index, pause
+  counters and last-element flags, the lag counter's last op index, the
+  diagnosis skip, bit and hold counters, the BIRA counters and per-order marks
+  and the scheduler's batch weights) add 68.0 um2 to the buffered figure, 71.9
+  um2 to the synthesized one and 65.1 um2 to the run that keeps the hierarchy
+  (`make synth`, against version 1.1), and 40.1, 38.1 and 34.5 um2 to Lean.
+  These figures were measured before the two small fixes of the repair
+  sequencer and the engine for an abort in the cycle that picks a memory and
+  in a command-only batch (a few gates, no flop).
 - The S72 collar's INTEST enable is one flop per collar, set only under the
   collar's output hold and cleared a cycle before the hold ends, and the SDC
   declares one false path from each such flop to its own collar's `f72_rdata`,
@@ -523,13 +527,13 @@ Each line gives an open point and its reason.
   model result. That the draws are the first such ones from the seed is checked
   only by `python3 dv/model/repair_cases.py --search` (about four minutes on
   four cores), which CI does not run.
-- CI meets the half hour on eight cores only (26 min 49 s, measured with the
-  testbench processes still at -O1). It needed about 12,600 s of CPU, because a
-  fresh clone compiles every simulation model and each mutant rebuilds one, so
-  on a machine with two cores it would take about an hour and three quarters.
-  With the processes at -O0 a cold build of the six `tb_top` models alone
-  needs 1,726 s of CPU instead of about 3,900 s. CI has not been run again
-  since.
+- `.ci/run` from a clean clone with an empty HOME took 1,832 s (30 min 32 s)
+  beside a `make synth` on the same machine, with other simulation builds and
+  tests running too (load between 6 and 20 on eight cores), on the RTL of the
+  counter resets before the two repair-abort fixes. Its tests and mutants used
+  9,827 s of CPU against about 12,600 s with the testbench processes at -O1,
+  because a fresh clone compiles every simulation model cold and three mutants
+  rebuild one whole. On a machine with two cores it would take over an hour.
 - The testbench processes compiled at -O0 slow the tests down, because every
   wait resumes the coroutine through unoptimized library code. Run alone on a
   machine at a load of about 15, `repair_dr13` went from 37 s to 64 s of
