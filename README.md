@@ -8,9 +8,10 @@ spare rows and columns also have a fail CAM, a redundancy analysis (BIRA) engine
 and a serial repair chain, and one fuse controller stores proven repairs in an
 eFuse array and loads them at power-on. An IEEE 1149.1 TAP, one wrapper serial
 port per cluster and an APB4 slave reach one register map. The design is aimed
-at least area at 450 MHz on ASAP7. This README describes version 1.1, which
-adds ROM BIST to version 1.0 and its later isolation and layout-closure changes
-(see Release status for its misses and open figures).
+at least area at 450 MHz on ASAP7. This README describes version 1.2, which
+adds transparent in-field test of idle memories to version 1.1 (ROM BIST and
+the isolation and layout-closure changes after version 1.0). See Release status
+for its misses and open figures.
 
 The interface is specified in `doc/interface.rst`. The test plan is
 `doc/verification.rst`, and the design review with its cases is
@@ -64,6 +65,20 @@ The interface is specified in `doc/interface.rst`. The test plan is
   bisect to the first wrong word by reruns. Any other algorithm, order or
   background on a ROM controller, and ROM read on an SRAM controller, is
   refused at the start.
+- In-field test of idle memories while the chip runs, in a Full build with
+  the top parameter `INFIELD` at 1 (the Full reduced build; the default builds
+  leave it at 0 and carry none of it). On a programmed period or a kick, the
+  in-field sequencer picks the next eligible memory round robin, borrows it
+  through a four-phase handshake on `ift_req` and `ift_gnt`, and tests it alone
+  on its controller. An SRAM is tested by transparent March C- with signature
+  prediction: a prediction pass reads every word five times, the test pass
+  writes the complement of each word just read, and the parity and bit 0 of
+  every read, returned on two lines, are compressed into two 32-bit signatures
+  that must agree. Every word is inverted four times, so a memory is handed
+  back with its original contents, after a preemption or an abort too. A ROM
+  is tested by ROM read and its signature. Results (sticky fail bits, last
+  memory and outcome, count) and two interrupts are the in-field test's own,
+  and the boot and manufacturing results are left untouched.
 - IEEE 1149.1 TAP with IDCODE, BYPASS, a segment-select register and private
   instructions that chain the selected wrappers. IEEE 1500 wrappers with WS_BYPASS,
   WS_PRELOAD, WS_SAFE, WS_CLAMP, WS_INTEST on the SECDED logic and register
@@ -121,7 +136,7 @@ The interface is specified in `doc/interface.rst`. The test plan is
 | build | file list and parameters | clusters (shape x memories) | ROM |
 |---|---|---|---|
 | Full default | `rtl/full_default.f`, the top's default parameters | S72 x 8, S72 x 8, T128 x 16, S32 x 16 | none |
-| Full reduced | `rtl/full_reduced.f`, `rtl/full_reduced.params` | S72 x 1, T128 x 1, S32 x 1, R32 x 1 | global memory 3, with the signature of `dv/tests/cases/rom_image.hex` |
+| Full reduced | `rtl/full_reduced.f`, `rtl/full_reduced.params` (`INFIELD=1`) | S72 x 1, T128 x 1, S32 x 1, R32 x 1 | global memory 3, with the signature of `dv/tests/cases/rom_image.hex` |
 | Lean default | `rtl/lean_default.f`, the top's default parameters | as Full default | none |
 | Lean reduced | `rtl/lean_reduced.f`, `rtl/lean_reduced.params` | as Full reduced | as Full reduced |
 
@@ -130,6 +145,14 @@ is sized by the number of ROMs, with one field kept in a build without a ROM,
 whose outputs are 0 and whose inputs are ignored. The testbench also builds the
 reduced file lists without the ROM cluster (`build/sim_norom/Vtb` and
 `build/simlean_norom/Vtb`), for the tests of an absent controller only.
+
+The Full top has the in-field handshake group `ift_req` and `ift_gnt`, one bit
+per memory when `INFIELD` is 1 and one bit otherwise, with `ift_req` at 0 and
+`ift_gnt` ignored. If you integrate in-field test, you set `INFIELD` to 1 and
+connect each memory's request and grant to the agent that owns the memory in
+the system. That agent raises the grant once it has stopped accessing the
+memory and keeps the memory idle until the request falls, and it can take the
+memory back early by dropping the grant. The Lean top has no in-field test.
 
 If you integrate a ROM, you give the top its expected signature in the
 2048-bit parameter `ROM_SIGNATURE`, whose field `k` (bits `32k+31:32k`) belongs
@@ -241,6 +264,12 @@ before the ROM cluster was added (see the known issues for the RTL of each).
 | test time, ROM read on R32 | 4,109 cycles | 4,120 cycles | `make test` (`rom_pass`) |
 | detection of the ROM fault models by the signature (every I/O stuck-at and word line, every cell by linearity checked on 512 sampled cells, 512 sampled addresses per decoder fault) | 67,843 of the 67,843 faults that change a read value (67,904 injected), 0 aliasing | every one | `make detect` |
 | standard-cell area of one ROM collar, reduced build (of which the MISR register 11.04 um2) | 29.70 um2 | none | `make synth` |
+| in-field detection of transparent March C- with signature prediction over random contents, covered classes (stuck-at, transition, read-destructive, incorrect read, inversion and idempotent coupling between words, address decoder), S72 / T128 / S32 | 11,620 of 11,620 / 13,412 of 13,412 / 10,340 of 10,340 (100%), 0 aliasing | 99% | `make detect` |
+| in-field detection printed apart: state coupling between words; inversion, idempotent and state coupling inside one word; deceptive read-destructive | 100%; 100%, about 51%, about 51%; about 50% | none | `make detect` |
+| in-field test time, S72 / T128 / S32 / R32 | 28,678 / 7,176 / 3,589 / 4,104 cycles | 28,760 / 7,256 / 3,672 / 4,120 | `make test` (`ift_pass`) |
+| in-field preemption latency, grant fall to `ift_req` fall, worst over every phase, S72 / T128 / S32 / R32 | 8,203 / 2,063 / 1,033 / 17 cycles | 8,224 / 2,080 / 1,056 / 32 | `make test` (`ift_preempt_*`) |
+| fault-free memories holding exactly their original words after an in-field end other than a hold or a reset (pass, preemption and abort in every element) | every end checked, every word | all | `make test` (`ift_pass`, `ift_preempt_*`, `ift_abort_*`, `ift_cases_*`) |
+| in-field additions in the Full reduced build, hierarchical run at `INFIELD` 1 against 0: S72 / T128 / S32 collar, sequencer with its registers, whole build | +15.00 / +38.13 / +10.34 um2 each, 135.36 um2, +253.11 um2 | none | `make synth` |
 | memories under test at once, default build, budget admitting all | 48 | 48 | `make test` (`bist_default_all`) |
 | BIRA, random repairable maps repaired, S72 / T128 | 2,000 / 2,000 of 2,000 (100% / 100%) | 99.5% | `make bira` (`bira_unit`) |
 | BIRA, repairable maps with at least one spare defect, S72 / T128 | 1,993 / 1,991 of 2,000 (99.65% / 99.55%) | 99.5% | `make bira` (`bira_unit`) |
@@ -565,6 +594,39 @@ Each line gives an open point and its reason.
   under reset, with the mutated register left free. A module without a clock
   is proved inside the nearest module around it that has one, and an analysis
   order inside `wm_bira`, which bounds its spare counts (m023).
+- The in-field test has not been laid out. `make pnr-full_reduced` with
+  `INFIELD` at 1 was not run, so the Full reduced layout figures above are those
+  of the build without it, and the in-field paths (the complement write from
+  `m_dout` to `m_din` through the test multiplexer, the 128-bit parity of the
+  T128 collar, the TMC- element words into the engine's fetch latch) are timed
+  only by the hierarchical synthesis, not by static timing on a layout. The
+  default builds leave `INFIELD` at 0, and their `make synth` area moved by
+  under 2 um2 against the same RTL without the in-field work, which is within
+  synthesis noise (hierarchical and flattened runs compared once).
+- No mutant rows have been drawn for the in-field lines yet, `make coverage`
+  has not been run since the in-field units were added (their line and branch
+  figures and the new cover points are not measured), and `make gls` runs the
+  default builds only, which carry no in-field logic.
+- Transparent March C- has no pause, so retention faults are out of its reach
+  (0% in `make detect`). Deceptive read-destructive faults are detected about
+  half the time, because TMC- never reads a word twice in a row, and
+  idempotent and state coupling between two bits of one word depend on the
+  contents (about 51%). These are printed apart and are not counted in the
+  detection figure.
+- The in-field sequencer checks a memory's weight against BUDGET itself
+  instead of passing it through the scheduler, which the specification
+  explains. The register map model knows that in-field registers exist only in
+  the Full reduced build by a list in `dv/model/regmap.py`, not from
+  `rtl/full_reduced.params`.
+- Under `+verilator+rand+reset+2` the synchronized core reset can start low
+  with no falling edge, so flops with an asynchronous reset hold random values
+  until the first `clk` edge, and `ift_req` can read high there in simulation.
+  The in-field system model ignores the handshake while `rst_n` or
+  `func_rst_n` is low. In silicon the flops are cleared while the reset is low.
+- A stop in SQ_NEXT while the repair sequencer is still stepping past memories
+  that passed ends the repair phase, and the failing memories after it end
+  FAIL. The specification does not say otherwise, and no test aims an abort
+  there.
 
 ## Release status
 
