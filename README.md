@@ -248,10 +248,14 @@ number of cores up to four.
 
 ## Measured results
 
-The synthesis, gate-level, test, coverage, mutant and CI figures were measured
-on this RTL. The layout rows with the xp cells describe the reduced builds with
-the ROM cluster, and those without them the reduced builds of three clusters,
-before the ROM cluster was added (see the known issues for the RTL of each).
+The test, mutant and CI figures were measured on this RTL. The synthesis and
+gate-level figures of the default builds were measured on the RTL with every
+counter reset, before the two small repair-abort fixes (the default builds
+carry no in-field logic), and the in-field area on this RTL. The coverage
+figures belong to the version 1.1 RTL. The layout rows with the xp cells
+describe the reduced builds with the ROM cluster and without the in-field test,
+and those without them the reduced builds of three clusters, before the ROM
+cluster was added (see the known issues for the RTL of each).
 
 | figure | result | target | measured by |
 |---|---|---|---|
@@ -304,7 +308,7 @@ before the ROM cluster was added (see the known issues for the RTL of each).
 | the same layout, worst setup / hold slack at the slow corner: clk, tck, maximum-delay paths, recovery / removal | 0 ps (the same latch) / +37.4 ps, +5,616 / +64.3 ps, +362 ps, +1,520 / +167 ps; total negative slack 0 | 0 | `make pnr-lean_reduced PNR_XP_CELLS=0` |
 | the same at the fast corner | 0 ps / +10.5 ps, +5,815 / +28.6 ps, +870 ps, +1,866 / +76 ps; total negative slack 0 | 0 | `make pnr-lean_reduced PNR_XP_CELLS=0` |
 | gate-level simulation of the layout flow's netlists from X in Icarus: Full (71,988 cells) and Lean (54,154 cells) | both pass, 0 errors, 0 X reports, no unknown control output after reset, Full in 292 s and Lean in 165 s | pass | `make gls` |
-| line and branch coverage per unit over the whole list, Full and Lean builds merged | every unit at 90% or with each miss waived, lowest `wm_repair_seq` 93.1% / 93.7%, the ROM collar 25 of 25 lines and 14 of 14 branches; every covergroup bin hit (run x shape x order x background 180/180, repair outcome x shape 12/12, CAM overflow by op 6/6, fuse errors 4/4, reset x programming phase 18/18, reset x load phase 15/15, ROM runs 7/7, ROM refusals 5/5, ROM collar events 6/6, resets in a ROM run 3/3) | 90% | `make coverage` |
+| line and branch coverage per unit over the whole list, Full and Lean builds merged, on the version 1.1 RTL and test list | every unit at 90% or with each miss waived, lowest `wm_repair_seq` 93.1% / 93.7%, the ROM collar 25 of 25 lines and 14 of 14 branches; every covergroup bin hit (run x shape x order x background 180/180, repair outcome x shape 12/12, CAM overflow by op 6/6, fuse errors 4/4, reset x programming phase 18/18, reset x load phase 15/15, ROM runs 7/7, ROM refusals 5/5, ROM collar events 6/6, resets in a ROM run 3/3) | 90% | `make coverage` |
 | unit proofs: diagnosis FIFO, register crossing, fail CAM, repair chain, fuse controller (blown, commit) | 12 tasks proved, 79 s beside the tests and mutants in `.ci/run` | all proved within 5 min | `make formal` |
 | tests | 253 of 253 passed, none listed known failing | all pass | `make test` in `.ci/run` |
 | CI from a clean clone with an empty HOME, eight cores | 26 min 49 s (tests and mutants in one pool of job slots, with lint 79 s, elab 77 s and formal 79 s beside them), 12,573 s of CPU for the tests and mutants | under 30 min | `.ci/run` |
@@ -630,11 +634,13 @@ Each line gives an open point and its reason.
 
 ## Release status
 
-This is version 1.1. Every feature of the requirements is built, and the
+This is version 1.2. Every feature of the requirements is built, and the
 specification and the test plan describe this RTL. Every feature of version 1.0
-is tested at the top level, and so is ROM BIST in the reduced builds of both
-variants. One target is missed and listed with its causes under the known
-issues: the area of the Full default.
+is tested at the top level, and so are ROM BIST in the reduced builds of both
+variants and the in-field test in the Full reduced build. One target is missed
+and listed with its causes under the known issues: the area of the Full
+default. The in-field test has not yet been laid out, and its mutant rows and
+coverage figures are still to come (see the known issues).
 
 | requirement target | status | measured by |
 |---|---|---|
@@ -642,8 +648,12 @@ issues: the area of the Full default.
 | detection of at least 99% by the strongest algorithm | met | `make detect` |
 | every single ROM fault that changes a read value fails the signature check, aliasing printed | met in the model for every I/O, word-line and cell fault, and for the decoder faults at 512 sampled addresses per class; 0 aliasing | `make detect` |
 | ROM BIST at the top level: signature check, diagnosis by STOP_AT and readout, refusals, isolation, holds and resets on the ROM cluster, Full and Lean | passes, 58 top-level tests | `make test` (`rom_*`, `lean_rom_*`, `run_err_priority`, `lean_run_err_priority`) |
+| in-field detection of at least 99% of the classes TMC- covers, every SRAM shape, misses and aliasing printed | met, 100% on every shape, 0 aliasing | `make detect` |
+| in-field test time `14W + 8*11` on every SRAM shape and `2W + 8*3` on the ROM, preemption within `4W + 32` and 32 cycles, original contents after every end but a hold or a reset | met | `make test` (`ift_pass`, `ift_preempt_*`, `ift_cases_*`) |
+| in-field test at the top level: handshake orderings, period, kick, round robin, grant wait, preemption, abort, holds with the loss acknowledge, resets, arbitration against run starts and fuse programming, weight, repaired memory, results kept | passes, 32 top-level tests | `make test` (`ift_*`) |
+| in-field test laid out with `INFIELD` at 1 | not run | `make pnr-full_reduced` |
 | BIRA at least 99.5% of 2,000 random repairable maps per shape against exhaustive search | met on both sets | `make bira` |
-| area of the Full default at most 7,081 um2, per collar reported | missed, 8,182 um2 after `repair_design`; ROM collar 29.70 um2 | `make synth` |
+| area of the Full default at most 7,081 um2, per collar reported | missed, 8,250 um2 after `repair_design`; ROM collar 29.70 um2; in-field additions per collar shape reported | `make synth` |
 | OpenOCD access over remote_bitbang | passes | `make test` (`openocd`) |
 | ECC logic against the model's vectors, SECDED INTEST | passes | `make test` (`func_secded`, `secded_intest`) |
 | repaired memories pass a rerun | passes | `make test` (`repair_*`) |
@@ -651,7 +661,7 @@ issues: the area of the Full default.
 | synthesized netlist passes a top-level test and leaves reset from X with every control output known | passes, Full and Lean | `make gls` |
 | unit proofs of the CAM, chain, fuse controller, crossing and FIFO | proved | `make formal` |
 | 30 mutants, half in control logic, each killed or proved equivalent | 40 rows, 37 killed, 3 proved equivalent | `make mutants` |
-| 90% of lines and branches per unit, every exclusion with a reason, the test plan's cover points | met: every unit at 90% or each miss waived, the ROM collar and the ROM lines of the engine, lag counter and program store at 100%, every bin hit; the lines neither hit nor waived are listed under the known issues | `make coverage` |
+| 90% of lines and branches per unit, every exclusion with a reason, the test plan's cover points | met on the version 1.1 RTL: every unit at 90% or each miss waived, the ROM collar and the ROM lines of the engine, lag counter and program store at 100%, every bin hit; not run since the counter resets and the in-field units were added | `make coverage` |
 | CI within half an hour | met, 26 min 49 s on eight cores (253 tests against 158 in version 1.0) | `.ci/run` |
 | `make pnr` on both variants, routed, clean, timing met at both corners | met on both reduced builds with the ROM cluster (routed, 0 DRC, 0 antenna, setup and hold met at both corners, the Lean one at its second attempt), and without the xp cells on the earlier three-cluster builds | `make pnr-full_reduced`, `make pnr-lean_reduced` |
 
