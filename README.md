@@ -309,9 +309,9 @@ cluster was added (see the known issues for the RTL of each).
 | the same at the fast corner | 0 ps / +10.5 ps, +5,815 / +28.6 ps, +870 ps, +1,866 / +76 ps; total negative slack 0 | 0 | `make pnr-lean_reduced PNR_XP_CELLS=0` |
 | gate-level simulation of the layout flow's netlists from X in Icarus: Full (71,988 cells) and Lean (54,154 cells) | both pass, 0 errors, 0 X reports, no unknown control output after reset, Full in 292 s and Lean in 165 s | pass | `make gls` |
 | line and branch coverage per unit over the whole list, Full and Lean builds merged, on the version 1.1 RTL and test list | every unit at 90% or with each miss waived, lowest `wm_repair_seq` 93.1% / 93.7%, the ROM collar 25 of 25 lines and 14 of 14 branches; every covergroup bin hit (run x shape x order x background 180/180, repair outcome x shape 12/12, CAM overflow by op 6/6, fuse errors 4/4, reset x programming phase 18/18, reset x load phase 15/15, ROM runs 7/7, ROM refusals 5/5, ROM collar events 6/6, resets in a ROM run 3/3) | 90% | `make coverage` |
-| unit proofs: diagnosis FIFO, register crossing, fail CAM, repair chain, fuse controller (blown, commit) | 12 tasks proved, 79 s beside the tests and mutants in `.ci/run` | all proved within 5 min | `make formal` |
-| tests | 253 of 253 passed, none listed known failing | all pass | `make test` in `.ci/run` |
-| CI from a clean clone with an empty HOME, eight cores | 26 min 49 s (tests and mutants in one pool of job slots, with lint 79 s, elab 77 s and formal 79 s beside them), 12,573 s of CPU for the tests and mutants | under 30 min | `.ci/run` |
+| unit proofs: diagnosis FIFO, register crossing, fail CAM, repair chain, fuse controller (blown, commit) | 12 tasks proved, 68 s beside the tests and mutants in `.ci/run` | all proved within 5 min | `make formal` |
+| tests | 330 of 330 passed, none listed known failing | all pass | `make test` in `.ci/run` |
+| CI from a clean clone with an empty HOME, eight cores, alone / beside a `make synth` | 22 min 57 s (1,377 s; lint 69 s, elab 69 s and formal 68 s beside the tests and mutants), 10,827 s of CPU for the tests and mutants / 30 min 32 s (1,832 s, on the RTL before the in-field test, with other simulations on the machine too) | under 30 min | `.ci/run` |
 | mutants, deliberate one-line test bugs applied to copies | 37 killed, 3 proved equivalent (m011, m023, m031), of 40 (20 control, 20 datapath; m037 to m046 from the ROM work) | all killed, at most two waived | `make mutants` in `.ci/run` |
 
 Test time is counted from the first cycle a macro port of the cluster carries a
@@ -580,13 +580,14 @@ Each line gives an open point and its reason.
   model result. That the draws are the first such ones from the seed is checked
   only by `python3 dv/model/repair_cases.py --search` (about four minutes on
   four cores), which CI does not run.
-- `.ci/run` from a clean clone with an empty HOME took 1,832 s (30 min 32 s)
-  beside a `make synth` on the same machine, with other simulation builds and
-  tests running too (load between 6 and 20 on eight cores), on the RTL of the
-  counter resets before the two repair-abort fixes. Its tests and mutants used
-  9,827 s of CPU against about 12,600 s with the testbench processes at -O1,
-  because a fresh clone compiles every simulation model cold and three mutants
-  rebuild one whole. On a machine with two cores it would take over an hour.
+- `.ci/run` from a clean clone with an empty HOME took 1,377 s (22 min 57 s)
+  alone on eight cores, with 330 tests, and 1,832 s (30 min 32 s) beside a
+  `make synth` on the same machine with other simulation builds and tests
+  running too (load between 6 and 20), on the RTL of the counter resets before
+  the two repair-abort fixes and the in-field test (293 tests). The tests and
+  mutants of the run alone used 10,827 s of CPU, because a fresh clone compiles
+  every simulation model cold and three mutants rebuild one whole, so on a
+  machine with two cores CI would take about an hour and a half.
 - The testbench processes compiled at -O0 slow the tests down, because every
   wait resumes the coroutine through unoptimized library code. Run alone on a
   machine at a load of about 15, `repair_dr13` went from 37 s to 64 s of
@@ -662,7 +663,7 @@ coverage figures are still to come (see the known issues).
 | unit proofs of the CAM, chain, fuse controller, crossing and FIFO | proved | `make formal` |
 | 30 mutants, half in control logic, each killed or proved equivalent | 40 rows, 37 killed, 3 proved equivalent | `make mutants` |
 | 90% of lines and branches per unit, every exclusion with a reason, the test plan's cover points | met on the version 1.1 RTL: every unit at 90% or each miss waived, the ROM collar and the ROM lines of the engine, lag counter and program store at 100%, every bin hit; not run since the counter resets and the in-field units were added | `make coverage` |
-| CI within half an hour | met, 26 min 49 s on eight cores (253 tests against 158 in version 1.0) | `.ci/run` |
+| CI within half an hour | met alone, 22 min 57 s on eight cores (330 tests against 158 in version 1.0); 30 min 32 s beside a `make synth` and other simulations, on the RTL before the in-field test | `.ci/run` |
 | `make pnr` on both variants, routed, clean, timing met at both corners | met on both reduced builds with the ROM cluster (routed, 0 DRC, 0 antenna, setup and hold met at both corners, the Lean one at its second attempt), and without the xp cells on the earlier three-cluster builds | `make pnr-full_reduced`, `make pnr-lean_reduced` |
 
 ## Layout
