@@ -248,10 +248,9 @@ number of cores up to four.
 
 ## Measured results
 
-The test, mutant and CI figures were measured on this RTL. The synthesis and
-gate-level figures of the default builds were measured on the RTL with every
-counter reset, before the two small repair-abort fixes (the default builds
-carry no in-field logic), and the in-field area on this RTL. The coverage
+The test, mutant, CI and synthesis figures were measured on this RTL, and so
+were the gate-level figures unless the row says otherwise. The area of the
+counter resets was measured apart, on the RTL before the in-field test. The coverage
 figures belong to the version 1.1 RTL. The layout rows with the xp cells
 describe the reduced builds with the ROM cluster and without the in-field test,
 and those without them the reduced builds of three clusters, before the ROM
@@ -273,7 +272,7 @@ cluster was added (see the known issues for the RTL of each).
 | in-field test time, S72 / T128 / S32 / R32 | 28,678 / 7,176 / 3,589 / 4,104 cycles | 28,760 / 7,256 / 3,672 / 4,120 | `make test` (`ift_pass`) |
 | in-field preemption latency, grant fall to `ift_req` fall, worst over every phase, S72 / T128 / S32 / R32 | 8,203 / 2,063 / 1,033 / 17 cycles | 8,224 / 2,080 / 1,056 / 32 | `make test` (`ift_preempt_*`) |
 | fault-free memories holding exactly their original words after an in-field end other than a hold or a reset (pass, preemption and abort in every element) | every end checked, every word | all | `make test` (`ift_pass`, `ift_preempt_*`, `ift_abort_*`, `ift_cases_*`) |
-| in-field additions in the Full reduced build, hierarchical run at `INFIELD` 1 against 0: S72 / T128 / S32 collar, sequencer with its registers, whole build | +15.00 / +38.13 / +10.34 um2 each, 135.36 um2, +253.11 um2 | none | `make synth` |
+| in-field additions in the Full reduced build, hierarchical run at `INFIELD` 1 against 0: S72 / T128 / S32 collar, sequencer with its registers, whole build | +15.00 / +38.13 / +10.34 um2 each, 132.75 um2, +250.19 um2 | none | `make synth` |
 | memories under test at once, default build, budget admitting all | 48 | 48 | `make test` (`bist_default_all`) |
 | BIRA, random repairable maps repaired, S72 / T128 | 2,000 / 2,000 of 2,000 (100% / 100%) | 99.5% | `make bira` (`bira_unit`) |
 | BIRA, repairable maps with at least one spare defect, S72 / T128 | 1,993 / 1,991 of 2,000 (99.65% / 99.55%) | 99.5% | `make bira` (`bira_unit`) |
@@ -283,14 +282,14 @@ cluster was added (see the known issues for the RTL of each).
 | repair phase, dead word line on T128 (298 runs) | 768,740 cycles | 773,092 | `make test` (`repair_sa_wl`) |
 | power-on load, blank array / two records | 451 / 708 cycles | 576 / 849 | `make test` (`fuse_load_time`) |
 | fuse bits after two insertions and a supersede | 88 bits used, 30 blown | 2,048 | `make test` (`fuse_two_insertions_reboot`) |
-| standard-cell area, flattened Full default netlist of the layout flow after `repair_design` (77,049 cells) | 8,250 um2 | 7,081 um2 | `make synth` |
-| the same netlist as synthesized, before buffering (71,988 cells), and the run that keeps the hierarchy | 7,119 / 7,073 um2 | none | `make synth` |
+| standard-cell area, flattened Full default netlist of the layout flow after `repair_design` (77,153 cells) | 8,249 um2 | 7,081 um2 | `make synth` |
+| the same netlist as synthesized, before buffering (72,077 cells), and the run that keeps the hierarchy | 7,121 / 7,071 um2 | none | `make synth` |
 | the same three figures with the xp drive strengths left out, on the RTL before the lag counter's op index had a reset | 9,527 / 8,304 / 7,896 um2 | 7,081 um2 on the buffered netlist | `make synth PNR_XP_CELLS=0` |
-| standard-cell area, Lean default: after `repair_design` (58,270 cells), flattened (54,154 cells), run that keeps the hierarchy | 6,103 / 5,101 / 5,392 um2 | none | `make synth` |
-| area of the asynchronous resets on every counter and index that sequences a state machine or decides when something ends (engine, lag counter, diagnosis, BIRA, scheduler), against version 1.1: Full buffered / synthesized / hierarchical, Lean the same | +68.0 / +71.9 / +65.1 um2, +40.1 / +38.1 / +34.5 um2 | none | `make synth` |
-| worst slack after `repair_design`, slow corner, ideal clocks, Full default: setup clk 2.22 ns, tck 20 ns, paths under a maximum-delay exception; hold clk, tck; recovery / removal | 0 ps (a program-store latch borrowing), +5,620 ps, +278 ps; +49.7 ps, +66.6 ps; +1,841 / +293 ps; total negative slack 0 | 0 | `make synth` |
-| the same for the Lean default | 0 ps, +5,609 ps, +300 ps; +49.8 ps, +66.6 ps; +1,932 / +210 ps; total negative slack 0 | 0 | `make synth` |
-| ports with a minimum and a maximum delay, Full / Lean | 17,358 of 17,358, 16,241 of 16,241 | all | `make synth` |
+| standard-cell area, Lean default: after `repair_design` (58,081 cells), flattened (54,026 cells), run that keeps the hierarchy | 6,092 / 5,098 / 5,393 um2 | none | `make synth` |
+| area of the asynchronous resets on every counter and index that sequences a state machine or decides when something ends (engine, lag counter, diagnosis, BIRA, scheduler), against version 1.1, measured on the RTL before the in-field test and the two repair-abort fixes: Full buffered / synthesized / hierarchical, Lean the same | +68.0 / +71.9 / +65.1 um2, +40.1 / +38.1 / +34.5 um2 | none | `make synth` |
+| worst slack after `repair_design`, slow corner, ideal clocks, Full default: setup clk 2.22 ns, tck 20 ns, paths under a maximum-delay exception; hold clk, tck; recovery / removal | 0 ps (a program-store latch borrowing), +5,623 ps, +284 ps; +59.9 ps, +66.6 ps; +1,840 / +292 ps; total negative slack 0 | 0 | `make synth` |
+| the same for the Lean default | 0 ps, +5,620 ps, +323 ps; +50.4 ps, +66.6 ps; +1,928 / +212 ps; total negative slack 0 | 0 | `make synth` |
+| ports with a minimum and a maximum delay, Full / Lean | 17,360 of 17,360 (the one-bit `ift_req` and `ift_gnt` included), 16,241 of 16,241 | all | `make synth` |
 | Full reduced layout (one memory per shape, four clusters with the ROM), routed: cells, standard-cell area, utilization | 28,218 cells, 3,165 um2, 46.9% (373 hold buffers, 38.1 um2) | none | `make pnr-full_reduced` |
 | the same layout: router DRC violations, unrouted nets, antenna violations, data ports with a minimum and a maximum delay | 0, 0, 0, 1,339 of 1,339 | 0, 0, 0, all | `make pnr-full_reduced` |
 | the same layout on extracted parasitics with propagated clocks, worst setup / hold slack at the slow corner: clk 2.22 ns, tck 20 ns, paths under a maximum-delay exception, recovery / removal | 0 ps (a program-store latch borrowing) / +19.5 ps, +5,605 / +66.5 ps, +158 ps, +1,208 / +280 ps; total negative slack 0 in every group | 0 | `make pnr-full_reduced` |
@@ -346,26 +345,26 @@ fanout, slew and capacitance without placement, and `make synth` times that
 same netlist. Plain `repair_design` leaves cells without a location alone, so
 its pre-placement round does the buffering, with wires that add no load. The
 table per unit comes from the `make synth` run that keeps the hierarchy, whose
-sum is 7,073 um2. The allowances are for that run.
+sum is 7,071 um2. The allowances are for that run.
 
 | part | area, um2 | allowance, um2 |
 |---|---|---|
-| 48 collars (test mux, compare, isolation, readout mask, pipeline flops) | 1,864 | 2,100 |
-| 16 SECDED encoder and decoder pairs with their INTEST multiplexers | 921 | 1,000 |
+| 48 collars (test mux, compare, isolation, readout mask, pipeline flops) | 1,861 | 2,100 |
+| 16 SECDED encoder and decoder pairs with their INTEST multiplexers | 922 | 1,000 |
 | spines and return lines | 148 | 100 |
-| four controllers with FIFO, fetch, repair sequencer and program store | 1,276 | 1,170 |
+| four controllers with FIFO, fetch, repair sequencer and program store | 1,281 | 1,170 |
 | TAP, 1500 network, wrappers, WBR cells, INTEST registers | 339 | 320 |
-| register map, APB, scheduler | 660 | 600 |
+| register map, APB, scheduler | 653 | 600 |
 | three fail CAMs with spare records, three BIRA engines | 977 | 700 |
 | repair chains | 538 | 430 |
-| fuse controller | 186 | 180 |
+| fuse controller | 187 | 180 |
 | top-level synchronizers and glue | 165 | 100 |
 
-One collar measures 54.6 um2 on S72 (plus 57.6 um2 for its SECDED pair),
+One collar measures 54.5 um2 on S72 (plus 57.6 um2 for its SECDED pair),
 45.6 um2 on T128 and 16.3 um2 on S32. The ROM collar, which only the reduced
 builds hold, measures 29.7 um2 in the hierarchical run of the Full reduced
 build that `make synth` also makes, 11.0 um2 of it the MISR. The flattened
-netlist holds 71,718 cells, 1,156 of them BUFx2.
+netlist holds 72,077 cells, 1,168 of them BUFx2.
 
 The in-field additions are measured in the Full reduced build, whose
 hierarchical run at `INFIELD` 1 is compared with a second run of the same build
@@ -381,8 +380,8 @@ submodule of the instance included.
 | spine of each SRAM cluster | 0.34 |
 | sequencer (`wm_infield_seq` with its signature and count registers) | 111.45 |
 | in-field register fields (control, period, grant wait, eligible mask) | 10.60 |
-| rest of the register map (sticky fail bits, decode, read data, interrupts, arbitration) | 13.31 |
-| whole build | 253.11 |
+| rest of the register map (sticky fail bits, decode, read data, interrupts, arbitration) | 10.70 |
+| whole build | 250.19 |
 
 The controllers take most of the remainder (53.0 um2 over four). Units without
 in-field logic move by up to 2.3 um2 either way between the two runs.
@@ -412,9 +411,9 @@ chain not with more than three memories (each `.sby` gives its reason).
 Each line gives an open point and its reason.
 
 - The area target is missed. The buffered, flattened Full default measures
-  8,250 um2 against 7,081 um2 (`make synth`, xp drive strengths used). As
-  synthesized it measures 7,119 um2, and the pre-placement round of
-  `repair_design` adds 1,131 um2. On an earlier netlist without the xp cells, a
+  8,249 um2 against 7,081 um2 (`make synth`, xp drive strengths used). As
+  synthesized it measures 7,121 um2, and the pre-placement round of
+  `repair_design` adds 1,128 um2. On an earlier netlist without the xp cells, a
   trace of that round's changes found 7,192 inserted buffers, all from its gain
   buffering and none for a slew, capacitance or fanout violation (827 um2, of
   which 515 um2 on nets of more than ten loads), and 11,315 upsized cells,
@@ -423,9 +422,9 @@ Each line gives an open point and its reason.
   INTEST enable, the T128 output hold, `test_active` into the macro
   multiplexers, the class values into the write data). Eight of the ten rows of
   the run that keeps the hierarchy are over their allowances, and that run
-  sums to 7,073 um2 against 6,700 um2. The three largest overruns are the fail
+  sums to 7,071 um2 against 6,700 um2. The three largest overruns are the fail
   CAMs and BIRA engines (977 against 700 um2), the repair chains (538 against
-  430 um2) and the controllers (1,276 against 1,170 um2). The rest of the CAM
+  430 um2) and the controllers (1,281 against 1,170 um2). The rest of the CAM
   row is the BIRA feed multiplexer and the per-order marks, and the controller
   row is the program-store read multiplexer, the readout window and the
   engine's element register. The best figure reached is 8,170 um2, on the RTL
@@ -654,7 +653,7 @@ coverage figures are still to come (see the known issues).
 | in-field test at the top level: handshake orderings, period, kick, round robin, grant wait, preemption, abort, holds with the loss acknowledge, resets, arbitration against run starts and fuse programming, weight, repaired memory, results kept | passes, 32 top-level tests | `make test` (`ift_*`) |
 | in-field test laid out with `INFIELD` at 1 | not run | `make pnr-full_reduced` |
 | BIRA at least 99.5% of 2,000 random repairable maps per shape against exhaustive search | met on both sets | `make bira` |
-| area of the Full default at most 7,081 um2, per collar reported | missed, 8,250 um2 after `repair_design`; ROM collar 29.70 um2; in-field additions per collar shape reported | `make synth` |
+| area of the Full default at most 7,081 um2, per collar reported | missed, 8,249 um2 after `repair_design`; ROM collar 29.70 um2; in-field additions per collar shape reported | `make synth` |
 | OpenOCD access over remote_bitbang | passes | `make test` (`openocd`) |
 | ECC logic against the model's vectors, SECDED INTEST | passes | `make test` (`func_secded`, `secded_intest`) |
 | repaired memories pass a rerun | passes | `make test` (`repair_*`) |
