@@ -249,7 +249,7 @@ number of cores up to four.
 ## Measured results
 
 The test, mutant, CI and synthesis figures were measured on this RTL, and so
-were the gate-level figures unless the row says otherwise. The area of the
+were the gate-level figures. The area of the
 counter resets was measured apart, on the RTL before the in-field test. The coverage
 figures belong to the version 1.1 RTL. The layout rows with the xp cells
 describe the reduced builds with the ROM cluster and without the in-field test,
@@ -306,7 +306,7 @@ cluster was added (see the known issues for the RTL of each).
 | the same layout: router DRC violations, unrouted nets, antenna violations, data ports with a minimum and a maximum delay | 0, 0, 0, 1,039 of 1,039 | 0, 0, 0, all | `make pnr-lean_reduced PNR_XP_CELLS=0` |
 | the same layout, worst setup / hold slack at the slow corner: clk, tck, maximum-delay paths, recovery / removal | 0 ps (the same latch) / +37.4 ps, +5,616 / +64.3 ps, +362 ps, +1,520 / +167 ps; total negative slack 0 | 0 | `make pnr-lean_reduced PNR_XP_CELLS=0` |
 | the same at the fast corner | 0 ps / +10.5 ps, +5,815 / +28.6 ps, +870 ps, +1,866 / +76 ps; total negative slack 0 | 0 | `make pnr-lean_reduced PNR_XP_CELLS=0` |
-| gate-level simulation of the layout flow's netlists from X in Icarus: Full (71,988 cells) and Lean (54,154 cells) | both pass, 0 errors, 0 X reports, no unknown control output after reset, Full in 292 s and Lean in 165 s | pass | `make gls` |
+| gate-level simulation of the layout flow's netlists from X in Icarus: Full (72,077 cells, the one-bit in-field ports included) and Lean (54,026 cells) | both pass, 0 errors, 0 X reports, no unknown control output after reset, Full in 126 s and Lean in 115 s | pass | `make gls` |
 | line and branch coverage per unit over the whole list, Full and Lean builds merged, on the version 1.1 RTL and test list | every unit at 90% or with each miss waived, lowest `wm_repair_seq` 93.1% / 93.7%, the ROM collar 25 of 25 lines and 14 of 14 branches; every covergroup bin hit (run x shape x order x background 180/180, repair outcome x shape 12/12, CAM overflow by op 6/6, fuse errors 4/4, reset x programming phase 18/18, reset x load phase 15/15, ROM runs 7/7, ROM refusals 5/5, ROM collar events 6/6, resets in a ROM run 3/3) | 90% | `make coverage` |
 | unit proofs: diagnosis FIFO, register crossing, fail CAM, repair chain, fuse controller (blown, commit) | 12 tasks proved, 68 s beside the tests and mutants in `.ci/run` | all proved within 5 min | `make formal` |
 | tests | 330 of 330 passed, none listed known failing | all pass | `make test` in `.ci/run` |
