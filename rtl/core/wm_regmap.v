@@ -301,7 +301,7 @@ module wm_regmap (
   always @(*) begin
     if (any_busy_s) start_reason_s = RUN_ERR_ACTIVE;
     else if (!repair_ready) start_reason_s = RUN_ERR_NOT_READY;
-    else if (fuse_busy) start_reason_s = RUN_ERR_FUSE;
+    else if (fuse_busy | rsel_busy) start_reason_s = RUN_ERR_FUSE;
     else if (|algo_bad_s) start_reason_s = RUN_ERR_ALGO;
     else if (|held_sel_s) start_reason_s = RUN_ERR_HELD;
     else if (ift_busy) start_reason_s = RUN_ERR_INFIELD;
