@@ -187,14 +187,19 @@ if {$s72_memories > 0} {
 }
 
 # Macro ports, from the fakeram7 clock-to-output of 218 ps and its setup and
-# hold of 50 ps, with 100 ps added for wiring and clock skew at the macro
-set_input_delay -clock clk -max 220 $macro_read_data
-set_input_delay -clock clk -min 100 $macro_read_data
-set_output_delay -clock clk -max 150 $macro_controls
-set_output_delay -clock clk -min -50 $macro_controls
+# hold of 50 ps, each widened by 100 ps for wiring and clock skew at the macro.
+# The read data arrives at 218 + 100 ps at the latest and 218 - 100 ps at the
+# earliest, and the macro inputs need 50 + 100 ps of setup and of hold.
+set macro_skew 100
+set macro_clk_to_q 218
+set macro_setup_hold 50
+set_input_delay -clock clk -max [expr {$macro_clk_to_q + $macro_skew}] $macro_read_data
+set_input_delay -clock clk -min [expr {$macro_clk_to_q - $macro_skew}] $macro_read_data
+set_output_delay -clock clk -max [expr {$macro_setup_hold + $macro_skew}] $macro_controls
+set_output_delay -clock clk -min [expr {-($macro_setup_hold + $macro_skew)}] $macro_controls
 if {[llength $repair_ports] > 0} {
-  set_output_delay -clock clk -max 150 $repair_ports
-  set_output_delay -clock clk -min -50 $repair_ports
+  set_output_delay -clock clk -max [expr {$macro_setup_hold + $macro_skew}] $repair_ports
+  set_output_delay -clock clk -min [expr {-($macro_setup_hold + $macro_skew)}] $repair_ports
 }
 
 # Test access in the tck domain
