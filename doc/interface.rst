@@ -1728,7 +1728,8 @@ A start is refused, with RUN_ERR set and PSLVERR (or ERROR), when:
    * - 2
      - power-on repair has not finished (STATUS.REPAIR_READY low)
    * - 3
-     - fuse programming is in progress
+     - fuse programming or a REPAIR_SEL read is in progress (STATUS.FUSE_BUSY,
+       or REPAIR_SEL.GO reading 1)
    * - 4
      - CFG.ALGO is invalid for a controller with a selected memory, or an R32
        controller with a selected memory has CFG.ORDER or CFG.BACKGROUND other
@@ -1962,7 +1963,7 @@ Requests that meet
    * - run start or FUSE_CTRL write during the power-on load
      - refused (RUN_ERR 2, or PSLVERR)
    * - REPAIR_SEL read and a run or fuse programming
-     - the REPAIR_SEL write is refused
+     - each refused while the other is in progress, a start with RUN_ERR 3
    * - abort or wrapper hold during a chain access of the repair phase
      - the access completes, then the segment is restored
    * - run start, FUSE_CTRL or REPAIR_SEL write during an in-field test
