@@ -60,6 +60,10 @@ module wm_collar_single_sva #(
       test_active == (col_en || held || seg_iso || keep_iso || intest_active))
   else $error("test_active does not follow the batch enable, the holds, the fuse access and the keep");
 
+  a_no_test_op_in_segment_access :
+  assert property (@(posedge clk) disable iff (!rst_n) seg_iso |-> !(col_rd || col_wr))
+  else $error("test op reaches the macro during a segment access of the repair chain");
+
   a_safe_functional_outputs :
   assert property (@(posedge clk) disable iff (!rst_n) out_hold |-> f_rdata == '0 && f_flags == '0)
   else $error("functional outputs not at the safe value under the output hold");
@@ -178,6 +182,10 @@ module wm_collar_t128_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       test_active == (col_en || held || seg_iso || keep_iso))
   else $error("test_active does not follow the batch enable, the holds, the fuse access and the keep");
+
+  a_no_test_op_in_segment_access :
+  assert property (@(posedge clk) disable iff (!rst_n) seg_iso |-> !(col_rd || col_wr))
+  else $error("test op reaches the macro during a segment access of the repair chain");
 
   a_safe_functional_outputs :
   assert property (@(posedge clk) disable iff (!rst_n) out_hold |-> f_rdata == '0)
