@@ -1756,8 +1756,6 @@ samples outcome by shape and stop cause by phase in two covergroups.
 
 Coverage
 ========
-Coverage
-========
 
 ``make coverage`` builds every simulation binary of the test list again with
 Verilator line and covergroup coverage (``--coverage-line --coverage-user``)
