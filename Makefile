@@ -34,13 +34,13 @@ export OBJCACHE := ccache
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 endif
 
-.PHONY: all lint format format-check elab test detect bira mutants test-mutants formal coverage clean FORCE
+.PHONY: all lint waiver-check format format-check elab test detect bira mutants test-mutants formal coverage clean FORCE
 .PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
-# Lint and format check
-lint: $(BUILDS:%=lint-%) format-check
+# Lint, format check and coverage waivers
+lint: $(BUILDS:%=lint-%) format-check waiver-check
 
 $(BUILDS:%=lint-%): lint-%:
 	bash scripts/lint.sh $*
@@ -50,6 +50,10 @@ format-check:
 	@echo "format: checking $(words $(RTL_FORMAT_FILES)) files"
 	$(VERIBLE_FORMAT) --verify --inplace $(RTL_FORMAT_FILES)
 	@echo "format: clean"
+
+# Resolve the coverage waivers against the sources
+waiver-check:
+	$(PYTHON) scripts/coverage.py check-waivers
 
 format:
 	@test -n "$(RTL_FORMAT_FILES)" || { echo "format: no RTL files found"; exit 1; }

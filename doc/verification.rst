@@ -1798,12 +1798,32 @@ carry no point.
    * - data present and readable
      - a missing data file, a line that cannot be parsed or a waiver that
        names no point fails
+   * - every waiver names exactly one point
+     - a waiver whose text matches no line or more than one line, or that
+       repeats another, fails
 
 Waivers are listed in ``dv/coverage/waivers.txt``, one a line, as a kind
 (``line``, ``bin`` or ``unit``), the point and the reason. A line waiver names
-``file:line`` and covers the line and every branch that starts on it. The
-report lists every missed line and branch in ``build/cov/uncovered.txt``
-and notes waivers whose point is now covered.
+its line by content rather than by number, so that it follows the line when the
+RTL moves:
+
+.. code-block:: text
+
+   line rtl/collar/wm_spine.v "begin" in "function integer max_stage_count;" constant function ...
+
+The quoted text must match exactly one line of the file, compared without
+indentation and with runs of spaces taken as one. Where the text occurs more
+than once, give an anchor (``in "..."``) to limit the search to the block that
+the anchor line opens, which is the anchor line and every line below it
+indented deeper. The anchor must match exactly one line of the file. A line waiver covers the
+line and every branch that starts on it. ``make coverage`` resolves the
+waivers this way before it applies them. ``make lint`` runs the same
+resolution without coverage data (``scripts/coverage.py check-waivers``), so
+every CI run fails when an RTL change leaves a waiver pointing at no line or
+at several. That check also confirms that every waived unit exists and that
+the covergroup, point and bin of every bin waiver are declared in the
+testbench. The report lists every missed line and branch in
+``build/cov/uncovered.txt`` and notes waivers whose point is now covered.
 
 Functional coverage sits in ``dv/tb/wm_cover.sv``, compiled only with
 ``WM_COVERAGE`` and bound into the design. It samples what software and the

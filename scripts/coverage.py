@@ -14,6 +14,9 @@ import run_tests  # noqa: E402
 TARGET = 90.0
 BRANCH_COMMENTS = ("if", "else", "elsif", "case")
 WAIVER_KINDS = ("line", "bin", "unit")
+QUOTED = r'"((?:[^"\\]|\\.)*)"'
+LINE_WAIVER = re.compile(rf"^line\s+(\S+)\s+{QUOTED}(?:\s+in\s+{QUOTED})?\s+(\S.*)$")
+COVERGROUP_SOURCES = "dv/tb/*.sv"
 TIMEOUT_FACTOR = 2
 # ROM work, reported on its own: the R32 collar whole, and in the cluster, the core and the
 # controller the generate blocks of R32 and ROM and every line that names a ROM signal or
@@ -109,20 +112,157 @@ def line_list(text):
     return lines
 
 
+def unquote(text):
+    return re.sub(r"\\(.)", r"\1", text)
+
+
+def squeeze(text):
+    return " ".join(text.split())
+
+
+def indent(raw):
+    expanded = raw.expandtabs(8)
+    return len(expanded) - len(expanded.lstrip())
+
+
 def read_waivers(path):
-    waivers = {kind: {} for kind in WAIVER_KINDS}
+    """Waivers as read, each a dict with its kind, point, reason and line of the waiver file."""
     if not os.path.exists(path):
         raise ReportError(f"{path}: missing")
+    waivers = []
     with open(path) as handle:
         for number, raw in enumerate(handle, 1):
             line = raw.strip()
             if not line or line.startswith("#"):
                 continue
+            kind = line.split(None, 1)[0]
+            if kind == "line":
+                match = LINE_WAIVER.match(line)
+                if not match:
+                    raise ReportError(f"{path}:{number}: expected 'line FILE \"TEXT\" [in \"ANCHOR\"] "
+                                      f"reason', got: {line}")
+                anchor = unquote(match.group(3)) if match.group(3) is not None else None
+                waivers.append({"kind": kind, "file": match.group(1), "text": unquote(match.group(2)),
+                                "anchor": anchor, "reason": match.group(4), "number": number})
+                continue
             parts = line.split(None, 2)
-            if len(parts) < 3 or parts[0] not in WAIVER_KINDS:
-                raise ReportError(f"{path}:{number}: expected 'line|bin|unit ID reason', got: {line}")
-            waivers[parts[0]][parts[1]] = (parts[2], number)
+            if len(parts) < 3 or kind not in WAIVER_KINDS:
+                raise ReportError(f"{path}:{number}: expected 'line|bin|unit POINT reason', got: {line}")
+            waivers.append({"kind": kind, "key": parts[1], "reason": parts[2], "number": number})
     return waivers
+
+
+def find_line(path, text, anchor):
+    """Number of the one line of path that reads text, inside the block the anchor line opens."""
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    first, last = 1, len(lines)
+    if anchor is not None:
+        starts = [n for n, raw in enumerate(lines, 1) if squeeze(raw) == squeeze(anchor)]
+        if len(starts) != 1:
+            raise ReportError(f"anchor \"{anchor}\" matches {len(starts)} lines of {path}, not one")
+        first = last = starts[0]
+
+        # Take every following line indented deeper than the anchor
+        for n in range(first + 1, len(lines) + 1):
+            raw = lines[n - 1]
+            if raw.strip() and indent(raw) <= indent(lines[first - 1]):
+                break
+            last = n
+    hits = [n for n in range(first, last + 1) if squeeze(lines[n - 1]) == squeeze(text)]
+    if len(hits) != 1:
+        where = f"the block of \"{anchor}\" in {path}" if anchor is not None else path
+        found = f" (lines {', '.join(str(n) for n in hits)})" if hits else ""
+        raise ReportError(f"\"{text}\" matches {len(hits)} lines of {where}{found}, not one")
+    return hits[0]
+
+
+def covergroup_names(paths):
+    """Points and bins declared in each covergroup of the testbench sources."""
+    groups = {}
+    for path in paths:
+        group = None
+        with open(path) as handle:
+            for raw in handle:
+                code = raw.split("//", 1)[0]
+                opened = re.match(r"\s*covergroup\s+(\w+)", code)
+                if opened:
+                    group = groups.setdefault(opened.group(1), {"points": set(), "bins": set()})
+                    continue
+                if group is None:
+                    continue
+                if re.match(r"\s*endgroup\b", code):
+                    group = None
+                    continue
+                point = re.match(r"\s*(\w+)\s*:\s*(coverpoint|cross)\b", code)
+                if point:
+                    group["points"].add(point.group(1))
+                group["bins"].update(re.findall(r"\bbins\s+(\w+)", code))
+    return groups
+
+
+def resolve_waivers(waivers):
+    """Waivers by kind and point, and a problem for each that names no single point or repeats one."""
+    resolved = {kind: {} for kind in WAIVER_KINDS}
+    problems = []
+    groups = None
+    for waiver in waivers:
+        kind = waiver["kind"]
+        try:
+            if kind == "line":
+                path = waiver["file"]
+                if not path.startswith("rtl/") or not os.path.isfile(path):
+                    raise ReportError(f"{path}: no such RTL file")
+                key = f"{path}:{find_line(path, waiver['text'], waiver['anchor'])}"
+            elif kind == "unit":
+                key = waiver["key"]
+                if not key.startswith("rtl/") or not key.endswith(".v") or not os.path.isfile(key):
+                    raise ReportError(f"{key}: no such RTL unit")
+            else:
+                key = waiver["key"]
+                if groups is None:
+                    sources = sorted(glob.glob(COVERGROUP_SOURCES))
+                    if not sources:
+                        raise ReportError(f"{COVERGROUP_SOURCES}: no testbench sources")
+                    groups = covergroup_names(sources)
+                parts = key.split(".")
+                if len(parts) < 3:
+                    raise ReportError(f"bin {key}: expected GROUP.POINT.BIN")
+                group, point, name = parts[-3:]
+                declared = groups.get(group)
+                wanted = [re.sub(r"\[\d+\]$", "", part) for part in name.split("_x_")]
+                if (declared is None or point not in declared["points"]
+                        or any(part not in declared["bins"] for part in wanted)):
+                    raise ReportError(f"bin {key}: no such covergroup, point or bin in {COVERGROUP_SOURCES}")
+        except (ReportError, OSError, UnicodeDecodeError) as error:
+            problems.append(f"{waiver['number']}: {kind} waiver names no single point: {error}")
+            continue
+        if key in resolved[kind]:
+            problems.append(f"{waiver['number']}: {kind} {key} is waived already on line "
+                            f"{resolved[kind][key][1]}")
+            continue
+        resolved[kind][key] = (waiver["reason"], waiver["number"])
+    return resolved, problems
+
+
+def check_waivers(args):
+    """Resolve every waiver against the sources, without coverage data."""
+    waivers = read_waivers(args.waivers)
+    print(f"coverage: resolving {len(waivers)} waivers of {args.waivers}")
+    resolved, problems = resolve_waivers(waivers)
+    if args.verbose:
+        for kind in WAIVER_KINDS:
+            for key, (_, number) in resolved[kind].items():
+                print(f"coverage: {args.waivers}:{number}: {kind} {key}")
+    for problem in problems:
+        print(f"coverage: {args.waivers}:{problem}")
+    counts = ", ".join(f"{len(resolved[kind])} {kind}" for kind in WAIVER_KINDS)
+    if problems:
+        print(f"coverage: waivers FAILED, {len(problems)} problems in {len(waivers)} waivers, "
+              f"{counts} resolved")
+        return 1
+    print(f"coverage: waivers resolved, {counts}")
+    return 0
 
 
 def collect(points):
@@ -255,10 +395,12 @@ def report(args):
         raise ReportError("verilator_coverage could not merge the data files")
 
     points = read_data(merged)
-    waivers = read_waivers(args.waivers)
+    waivers, problems = resolve_waivers(read_waivers(args.waivers))
     code, bins, toggles = collect(points)
     used = set()
-    failures = 0
+    failures = len(problems)
+    for problem in problems:
+        print(f"coverage: {args.waivers}:{problem}")
 
     # Add the units that have no point at all
     for path in sorted(glob.glob("rtl/**/*.v", recursive=True)):
@@ -371,7 +513,7 @@ def report(args):
 
 def main():
     parser = argparse.ArgumentParser(description="Coverage over the test list.")
-    parser.add_argument("action", choices=("list", "report"))
+    parser.add_argument("action", choices=("list", "report", "check-waivers"))
     parser.add_argument("--dir", default="build/cov")
     parser.add_argument("--list", default="dv/tests/list.txt")
     parser.add_argument("--known", default="dv/tests/known_failing.txt")
@@ -379,7 +521,8 @@ def main():
     parser.add_argument("-v", "--verbose", action="store_true")
     args = parser.parse_args()
     try:
-        return write_list(args) if args.action == "list" else report(args)
+        actions = {"list": write_list, "report": report, "check-waivers": check_waivers}
+        return actions[args.action](args)
     except (ReportError, run_tests.ListError, OSError, UnicodeDecodeError, ValueError) as error:
         print(f"coverage: error: {error}")
         return 1
