@@ -922,9 +922,9 @@ enable while the memory clock runs.
 Under WS_CLAMP the macro port carries the clamped enables, a write enable of 0
 on single-port SRAM shapes, and the collar's held test address and data (address
 alone on R32). These are the address and class values of the last READ or WRITE
-that reached the collar's spine stage. The register that holds them is shared by
-the collars of the cluster with the same stage count, so a batch on one of them
-also changes them for the others. They are not reset, so they are undefined
+that reached the collar's spine stage. Every READ and WRITE passes every spine
+stage of the cluster, so a test of any memory of the cluster changes them for
+all its collars. They are not reset, so they are undefined
 until such an op has passed. On T128 the write-port cell clamps ``m128_we`` and
 ``m128_wcken`` together, so a clamp with the write cell at 1 writes the held
 test data to the held test address.
@@ -1019,9 +1019,10 @@ the register ignores ShiftWR, CaptureWR and UpdateWR and WSO shows 0. A scan who
 capture or any shift meets a pending access is refused whole, and its update is
 not issued. A scan whose first bit out is 0 was therefore not captured and not
 issued, and you must retry it. A scan without a capture (an external WSP doing
-shift and update only, or a scan under WM_XFR) sees no such bit. For it, a
-refused update sets REFUSED, which the next accepted capture shows and clears,
-so you can check such scans afterwards with one scan that captures. WRSTN and
+shift and update only, or a scan under WM_XFR) sees no such bit. Every refused
+update sets REFUSED, that of a scan refused at its capture included, and the
+next accepted capture shows and clears it, so you can check scans without a
+capture afterwards with one scan that captures. WRSTN and
 ``trst_n`` clear REFUSED. With ``clk`` at
 least four times ``tck``, an access completes within 6 ``tck`` cycles after
 Update-DR, so 6 cycles in Run-Test/Idle between scans avoid refusals.
@@ -1153,7 +1154,7 @@ Global registers
    * - 0x040 + 4n
      - WEIGHT0 to WEIGHT7
      - RW, P
-     - 0x1111_1111
+     - 0x1111_1111 (0 in the fields of absent memories)
      - weight of memory ``8n + j`` in bits ``[4j+3:4j]``
    * - 0x060 + 4n
      - RESULT0 to RESULT7
@@ -1265,7 +1266,8 @@ Controller ``c`` (cluster ``c``) has its registers at ``0x100 + 0x40*c``.
      - DIAG_HEAD
      - RO
      - 0
-     - FIFO head: [10:0] ADDRESS, [15:11] ELEMENT, [18:16] OP, [31] VALID
+     - FIFO head: [10:0] ADDRESS (logical address of the failing read, 0 for a
+       SIGCHECK entry), [15:11] ELEMENT, [18:16] OP, [31] VALID
    * - +0x14
      - DIAG_MAP
      - RP
@@ -1322,8 +1324,8 @@ CTRL_STATUS.STATE: 0 idle, 1 admitting, 2 setup, 3 running, 4 pause, 5 drain,
 REPAIR_STATUS.OUTCOME: 0 none, 1 repaired, 2 CAM overflow, 3 no cover,
 4 verify rerun failed, 5 not reproduced, 6 aborted. Its spare masks have bits
 0 and 1 for spare rows 0 and 1 and bits 2 and 3 for spare columns 0 and 1.
-An accepted start clears it, and every memory's repair updates it when the
-memory's repair ends.
+NEW and SUPERSEDED are 0 unless OUTCOME is 1. An accepted start clears it, and
+every memory's repair updates it when the memory's repair ends.
 
 Arbitration and write order
 ---------------------------
@@ -1346,16 +1348,17 @@ APB
 
 APB4 is served in the ``clk`` domain with one wait state. ``pready`` is low in
 the first cycle of the access phase and high in the second, with registered
-``prdata`` and ``pslverr``. The read-data register has no reset, to save the
-reset flops, and loads at the grant of every access. So ``prdata`` is unknown
-until the first access and is defined only when ``pready`` completes a read.
-PSLVERR answers an unmapped address, a write with ``pstrb`` other than ``4'hF``,
-a write to an RO register, a refused write and a refused start. A read is
-answered with PSLVERR only for an unmapped address, and its ``prdata`` is then
-0. With a write, ``prdata`` carries no defined value, whether or not PSLVERR is
-set. While ``rst_n`` is asserted, and until its synchronized release, ``pready``
-is low. A transfer that is in its access phase then waits and completes once the
-core is out of reset.
+``prdata`` and ``pslverr``. A write is performed at the ``clk`` edge at which
+``pready`` rises, one edge before the transfer completes. The read-data register
+has no reset, to save the reset flops, and loads at the grant of every access.
+So ``prdata`` is unknown until the first access and is defined only when
+``pready`` completes a read. PSLVERR answers an unmapped address, a write with
+``pstrb`` other than ``4'hF``, a write to an RO register, a refused write and a
+refused start. A read is answered with PSLVERR only for an unmapped address, and
+its ``prdata`` is then 0. With a write, ``prdata`` carries no defined value,
+whether or not PSLVERR is set. While ``rst_n`` is asserted, and until its
+synchronized release, ``pready`` is low. A transfer that is in its access phase
+then waits and completes once the core is out of reset.
 
 Memory results and status
 -------------------------
@@ -1710,11 +1713,11 @@ A batch runs as follows: ENABLE commands for its collars, the algorithm (with
 SIGCHECK after it on an R32 controller), a drain of ``L + 3`` cycles,
 RELEASE_ALL, the result update, the repair phase of its failing memories when
 CFG.REPAIR is set (`Repair phase`_), then the release of the batch's weight.
-When a controller has no memory left, it sets STATUS.DONE[c] and
-IRQ_STATUS.DONE[c] and goes idle. A controller of a built cluster with no
-selected memory therefore sets DONE a few cycles after the start. A run is
-active while any controller is busy. The test-time window of a batch runs from
-its first read or write to its done.
+When a controller has no memory left, or an abort or a wrapper hold ends its
+run, it sets STATUS.DONE[c] and IRQ_STATUS.DONE[c] and goes idle. A controller
+of a built cluster with no selected memory therefore sets DONE a few cycles
+after the start. A run is active while any controller is busy. The test-time
+window of a batch runs from its first read or write to its done.
 
 A start is refused, with RUN_ERR set and PSLVERR (or ERROR), when:
 
@@ -1807,10 +1810,11 @@ DIAG_STATUS.DROPPED counts it (saturating at 65535), OVERFLOW is set and
 IRQ_STATUS.OVERFLOW is set. With STOP_ON_FAIL set, the engine stops issuing when
 an entry fills the FIFO. Ops already issued complete and their fails update the
 results but are neither logged nor counted. DIAG_STATUS.FILLED is set, the batch
-ends as an abort does, and the controller's remaining memories end NOT_RUN. A
-memory of the stopped batch ends FAIL if any op issued before the stop failed
-on it, including ops still in flight at the stop, and ABORTED otherwise. A
-rerun with N advanced by four then logs the next four fails.
+ends as an abort does, STATUS.ABORTED and IRQ_STATUS.ABORT included, and the
+controller's remaining memories end NOT_RUN. A memory of the stopped batch ends
+FAIL if any op issued before the stop failed on it, including ops still in
+flight at the stop, and ABORTED otherwise. A rerun with N advanced by four then
+logs the next four fails.
 
 With STOP_AT_EN set, the engine stops after issuing the op named by STOP_AT
 (element, logical address, op index) and issues only IDLE ops from then on. After
@@ -1886,13 +1890,13 @@ Interrupts
 ----------
 
 ``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. DONE[c] is
-set when controller ``c`` finishes its list, FAIL when any memory's result
-becomes FAIL, OVERFLOW when a FIFO entry is dropped and ABORT as above.
-UNREPAIRABLE is set when a memory's result becomes UNREPAIRABLE, FUSE_DONE
-when fuse programming ends without error, and FUSE_ERR when programming stops on
-an error or a decode finds an impossible record. IFT_FAIL is set when an
-in-field test ends FAIL, and IFT_OTHER when one ends with any outcome but PASS
-or FAIL (`Outcomes`_). An in-field test sets no other bit.
+set when controller ``c`` goes idle at the end of its run, aborted or not, FAIL
+when any memory's result becomes FAIL, OVERFLOW when a FIFO entry is dropped and
+ABORT as above. UNREPAIRABLE is set when a memory's result becomes UNREPAIRABLE,
+FUSE_DONE when fuse programming ends without error, and FUSE_ERR when
+programming stops on an error or a decode finds an impossible record. IFT_FAIL
+is set when an in-field test ends FAIL, and IFT_OTHER when one ends with any
+outcome but PASS or FAIL (`Outcomes`_). An in-field test sets no other bit.
 
 Resets, errors and collisions
 =============================
@@ -2164,10 +2168,10 @@ second ``L`` cycles the window shifts back into the segment, and the new bits of
 a write are merged as they pass. The window holds the segment's old contents at
 the end, which is what a read returns. An access takes at most
 ``2*L + 8`` cycles from request to completion. Outside the power-on load, the
-unit that requested it keeps the target memory isolated until it completes, and
-a memory that is isolated only by a wrapper hold (`Collar isolation`_) is never
-the target of an access. The power-on load applies every record to its memory,
-held or not, while ``func_rst_n`` is low.
+unit that requested it keeps the target memory isolated until it completes. A
+wrapper hold neither refuses nor delays a REPAIR_SEL read or fuse programming,
+and the access isolates its memory as any other access does. The power-on load
+applies every record to its memory, held or not, while ``func_rst_n`` is low.
 
 After ``rst_n`` the chain clears every segment by shifting zeros through all of
 them, ``N*L`` cycles for ``N`` memories, while ``func_rst_n`` is still low.
@@ -2299,7 +2303,7 @@ cycle, back to back, and never stalls the engine.
   becomes a must-repair column. It is removed from every row entry, and a row
   entry left with no I/O and no must-repair flag is freed. This is evaluated
   before a new row is refused.
-* A cell of a new row takes a free row entry.
+* A cell of a new row takes the lowest free row entry.
 * More must-repair rows than ``R``, more must-repair columns than ``C``, or a
   new row with no free entry is an overflow. Every later cell is ignored.
 
@@ -2334,10 +2338,10 @@ Redundancy analysis
 The analysis uses the available spares, those unused and not bad. Each
 must-repair row takes a spare row and each must-repair column a spare column.
 The remaining available spares are then tried in every order of rows and
-columns over the remaining fail cells, one cell per cycle, every order in
-parallel. A cell not yet covered takes the next spare of the order. Every
-assignment of physical spares to the chosen lines is checked. An assignment is
-rejected when
+columns over the remaining fail cells, one cell per cycle in CAM entry order,
+every order in parallel. A cell not yet covered takes the next spare of the
+order. Every assignment of physical spares to the chosen lines is checked. An
+assignment is rejected when
 
 * a new spare row has a crossing I/O that no spare column in service after the
   repair serves, or a new spare column has a crossing row that no spare row
@@ -2351,12 +2355,14 @@ a new spare column. Each distinct uncovered line takes one serving spare, also
 when two new spares share it. Where there is a choice, the free spare with the
 lower index is tried first. A serving spare joins the assignment only if the
 assignment with it passes both checks above. Its own crossing lines must be
-covered by a line of the order, a must-repair line or another serving spare, and
+covered by a line of the order, a must-repair line, another serving spare or a
+used spare kept in service, and
 it must form no forbidden pair. An assignment that needs serving spares is
 accepted with them, and they are written like the other new spares.
 
-The first covering order, and within it the first accepted assignment, wins,
-so the result depends only on the CAM contents and the records. A new spare on
+Within a covering order the first accepted assignment wins, and an order whose
+assignments are all rejected hands over to the next order, so the result
+depends only on the CAM contents and the records. A new spare on
 a line that a used spare serves supersedes that spare (step 8 of `Repair
 phase`_). Orders are taken with rows before columns. Within an order, the new
 and serving spares of one kind take their lines with the lower spare index on
@@ -2912,9 +2918,10 @@ Builds without in-field test
 ----------------------------
 
 In a build with ``INFIELD`` at 0, and in Lean, offsets 0x0E0 to 0x0FC answer as
-unmapped addresses, BUILD.INFIELD and IRQ_STATUS bits 10 and 11 read 0, RUN_ERR
-never takes 6, ``ift_req`` is 0 and ``ift_gnt`` is ignored. None of the
-in-field logic is built, so the area of the default builds is unchanged.
+unmapped addresses, BUILD.INFIELD and bits 10 and 11 of IRQ_STATUS and
+IRQ_ENABLE read 0, RUN_ERR never takes 6, ``ift_req`` is 0 and ``ift_gnt`` is
+ignored. None of the in-field logic is built, so the area of the default builds
+is unchanged.
 
 Lean variant
 ============
