@@ -1324,7 +1324,8 @@ CTRL_STATUS.STATE: 0 idle, 1 admitting, 2 setup, 3 running, 4 pause, 5 drain,
 REPAIR_STATUS.OUTCOME: 0 none, 1 repaired, 2 CAM overflow, 3 no cover,
 4 verify rerun failed, 5 not reproduced, 6 aborted. Its spare masks have bits
 0 and 1 for spare rows 0 and 1 and bits 2 and 3 for spare columns 0 and 1.
-NEW and SUPERSEDED are 0 unless OUTCOME is 1. An accepted start clears it, and
+NEW and SUPERSEDED are 0 unless OUTCOME is 1. BAD gives the spares that the
+spare pass found bad, and is 0 when OUTCOME is 6. An accepted start clears it, and
 every memory's repair updates it when the memory's repair ends.
 
 Arbitration and write order
@@ -2296,7 +2297,8 @@ flag, and ``C`` column entries, each holding an I/O. It takes one fail cell per
 cycle, back to back, and never stalls the engine.
 
 * A cell on a must-repair row or column is dropped.
-* A cell whose row has an entry adds its I/O to the entry, unless present.
+* A cell whose row has an entry adds its I/O to the entry's lowest free I/O
+  slot, unless present.
 * A row whose stored and new I/Os exceed ``C`` becomes must-repair and keeps no
   I/Os.
 * An I/O held by row entries of more than ``R`` rows, this cell's row counted,
