@@ -2069,16 +2069,20 @@ record with good parity by one chain access, which reads the old segment and
 writes the merged one. From the synchronized release of ``rst_n`` to the rise of
 ``func_rst_n`` it takes at most
 
-``64 * (T + 4) + A * (3*L + 24) + 64 * S + 64`` cycles,
+``64 * (T + 4) + A * (3*L + 24) + 64 * S + 64 + C`` cycles,
 
 where ``T`` is the eFuse read latency (4 cycles in the testbench's model, up to
 16), ``A`` the number of records applied, ``L`` the segment length of each
-applied record's memory and ``S`` the number of records skipped (torn, bad
-parity or impossible). Each applied record takes ``L + 16`` cycles to decode and
-one chain access of at most ``2*L + 8`` cycles, because decoding waits for the
-access to end. The chain's clearing pass after reset runs during the reads. With
-a blank array and ``T = 4`` the bound is 576 cycles, and each applied S72 record
-adds at most 156 cycles and each T128 record 117. The bound holds for arrays
+applied record's memory, ``S`` the number of records skipped (torn, bad
+parity or impossible) and ``C`` the clearing pass of the longest chain that
+receives an applied record, ``N*L`` for a chain of ``N`` memories (0 when ``A``
+is 0). Each applied record takes ``L + 16`` cycles to decode and one chain
+access of at most ``2*L + 8`` cycles, because decoding waits for the access to
+end. The first access of each chain waits for the chain's clearing pass after
+reset, and the reads stop meanwhile. With a blank array and ``T = 4`` the bound
+is 576 cycles. Each applied S72 record adds at most 156 cycles and each T128
+record 117, and ``C`` is 352 for an S72 chain and 496 for a T128 chain of the
+default build (44 and 31 in the reduced build). The bound holds for arrays
 written by fuse programming, whose records follow one another from bit 0. A 0
 bit between two records in one word costs one more cycle.
 

@@ -279,7 +279,8 @@ Targets
      - ``make test``, from the memory's second ``test_active`` window of a run
        (every repair script prints each figure)
    * - power-on load time
-     - ``64*(T + 4) + A*(3*L + 24) + 64*S + 64`` cycles, 576 for a blank array
+     - ``64*(T + 4) + A*(3*L + 24) + 64*S + 64 + C`` cycles, 576 for a blank
+       array
      - ``fuse_load_time`` and ``fuse_pending_only``, from the ``rst_n`` release
        to the rise of ``func_rst_n``. The count includes the reset
        synchronizer, which the bound leaves out.

@@ -191,13 +191,21 @@ def segment_length(shape):
                for s in range(shape.spare_rows + shape.spare_columns))
 
 
+def clearing_pass(build, index):
+    """Cycles of the clearing pass of the repair chain that holds memory INDEX."""
+    cluster = next(members for members in diag.cluster_members(build) if index in members)
+    return len(cluster) * segment_length(diag.shape_of(build, index))
+
+
 def load_bound(build, bits, latency=READ_LATENCY):
     """Cycles from the synchronized rst_n release to func_rst_n,
-    64*(T + 4) + A*(3*L + 24) + 64*S + 64, for the A applied and S skipped records."""
+    64*(T + 4) + A*(3*L + 24) + 64*S + 64 + C, for the A applied and S skipped records
+    and the longest clearing pass C of a chain that receives one."""
     decoded = decode(build, bits)
+    clearing = max([clearing_pass(build, index) for index, _ in decoded.records], default=0)
     return (WORDS * (latency + 4) + sum(3 * segment_length(diag.shape_of(build, index)) + 24
                                         for index, _ in decoded.records)
-            + 64 * decoded.passed_over + 64)
+            + 64 * decoded.passed_over + 64 + clearing)
 
 
 def clear_pending(segments, records):

@@ -567,7 +567,19 @@ def test_repair_phase():
     check(fuse.load_bound("reduced", fuse.blank()) == 576, "power-on load bound of a blank array")
     bits = fuse.encode(S72, 0, {0: 5}) + fuse.encode(T128, 1, {2: 9})
     image = bits + [0] * (fuse.FUSE_BITS - len(bits))
-    check(fuse.load_bound("reduced", image) == 576 + 156 + 117, "power-on load bound of two records")
+    check(fuse.load_bound("reduced", image) == 576 + 156 + 117 + 44,
+          "power-on load bound of two records, one memory per chain")
+    check(fuse.load_bound("default", fuse.blank()) == 576, "power-on load bound of a blank default array")
+    for shape, index, expected in ((S72, 0, 576 + 156 + 8 * 44), (S72, 15, 576 + 156 + 8 * 44),
+                                   (T128, 16, 576 + 117 + 16 * 31)):
+        bits = fuse.encode(shape, index, {0: 5})
+        image = bits + [0] * (fuse.FUSE_BITS - len(bits))
+        check(fuse.load_bound("default", image) == expected,
+              "power-on load bound of one %s record for memory %d" % (shape.name, index))
+    bits = fuse.encode(S72, 0, {0: 5}) + fuse.encode(T128, 16, {2: 9})
+    image = bits + [0] * (fuse.FUSE_BITS - len(bits))
+    check(fuse.load_bound("default", image) == 576 + 156 + 117 + 16 * 31,
+          "power-on load bound of an S72 and a T128 record, the longer clearing pass")
 
 
 def main():

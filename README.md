@@ -280,7 +280,7 @@ cluster was added (see the known issues for the RTL of each).
 | repair phase, one failing T128 cell (50 runs) | 129,396 cycles | 130,276 | `make test` (`repair_single`) |
 | repair phase, DR-13 case on S72 | 1,026,046 cycles | 1,028,032 (100 runs) | `make test` (`repair_dr13`) |
 | repair phase, dead word line on T128 (298 runs) | 768,740 cycles | 773,092 | `make test` (`repair_sa_wl`) |
-| power-on load, blank array / two records | 451 / 708 cycles | 576 / 849 | `make test` (`fuse_load_time`) |
+| power-on load, reduced build, blank array / two records | 451 / 708 cycles | 576 / 893 | `make test` (`fuse_load_time`) |
 | fuse bits after two insertions and a supersede | 88 bits used, 30 blown | 2,048 | `make test` (`fuse_two_insertions_reboot`) |
 | standard-cell area, flattened Full default netlist of the layout flow after `repair_design` (77,153 cells) | 8,249 um2 | 7,081 um2 | `make synth` |
 | the same netlist as synthesized, before buffering (72,077 cells), and the run that keeps the hierarchy | 7,121 / 7,071 um2 | none | `make synth` |
@@ -328,8 +328,10 @@ fails. One failing cell outside that group costs `2*(G + 8) + 2` runs with the
 verify rerun: 36 on S72 and 50 on T128. Under March C- at 450 MHz that is about
 1.6 ms for an S72 memory and 0.6 ms for a T128 memory, and under March SS-R the
 two pauses of every run are repeated. The power-on load bound is
-`64*(T + 4) + A*(3*L + 24) + 64*S + 64` for an eFuse read latency `T`, `A`
-applied and `S` skipped records.
+`64*(T + 4) + A*(3*L + 24) + 64*S + 64 + C` for an eFuse read latency `T`, `A`
+applied and `S` skipped records, and the clearing pass `C` (`N*L` cycles for
+`N` memories) of the longest chain that receives a record, because the load
+waits for it in its first access of each chain.
 
 The BIRA figure counts two sets of 2,000 repairable maps per shape: maps whose
 defects fall on the main array and the spares in proportion to their cell
