@@ -281,9 +281,10 @@ Targets
    * - power-on load time
      - ``64*(T + 4) + A*(3*L + 24) + 64*S + 64 + C`` cycles, 576 for a blank
        array
-     - ``fuse_load_time`` and ``fuse_pending_only``, from the ``rst_n`` release
-       to the rise of ``func_rst_n``. The count includes the reset
-       synchronizer, which the bound leaves out.
+     - ``fuse_load_time``, ``fuse_load_time_s72_default``,
+       ``fuse_load_time_t128_default`` and ``fuse_pending_only``, from the
+       ``rst_n`` release to the rise of ``func_rst_n``. The count includes the
+       reset synchronizer, which the bound leaves out.
    * - detection
      - at least 99% of single faults per shape for March SS-R. Idempotent and
        state coupling between two cells of one class in one word are outside
@@ -368,8 +369,9 @@ measure.
        ``repair_supersede_abort``, ``repair_supersede_verify_fail``,
        ``fuse_torn_mask_reboot``
    * - power-on read and broadcast before the functional reset release
-     - ``fuse_load_time``, ``fuse_load_isolation``, ``fuse_bad_parity``,
-       ``fuse_bad_index``, ``fuse_two_insertions_reboot``
+     - ``fuse_load_time``, ``fuse_load_time_s72_default``,
+       ``fuse_load_time_t128_default``, ``fuse_load_isolation``,
+       ``fuse_bad_parity``, ``fuse_bad_index``, ``fuse_two_insertions_reboot``
    * - scheduler, power weights and budget, run control, status, interrupts
      - ``sched_random``, ``bist_default_batches``, ``bist_default_notrun``,
        ``bist_abort``, ``bist_abort_queued``, ``reg_run``, ``reg_collide``,
@@ -856,6 +858,10 @@ Scenario and script files are in ``dv/tests/cases``.
    * - ``fuse_load_time``, ``fuse_load_isolation``
      - the power-on load time from a blank array and with records, and the
        load at the ports (`Specification corner cases`_)
+   * - ``fuse_load_time_s72_default``, ``fuse_load_time_t128_default``
+     - the power-on load time from a blank array and with one S72 or T128
+       record, whose chain access waits for the clearing pass of a chain of 8
+       or 16 memories (default build)
 
 .. list-table:: Lean variant (reduced Lean build unless named default)
    :header-rows: 1

@@ -797,6 +797,16 @@ def script_list():
         "against the specification's bound", "reduced", {1: {}},
         [("reset_timed",), ("preload", ones(records)), ("reset_timed",), ("run", [0, 1, 2], 0)]))
 
+    # Power-on load time of the default build, where the first record waits for the
+    # clearing pass of a chain of 8 or 16 memories
+    for shape, index, spares in ((S72, 0, {0: 12, 2: 40}), (T128, 16, {0: 99, 1: 3})):
+        record = fuse.encode(shape, index, spares)
+        scripts.append(Script(
+            "fuse_load_time_%s_default" % shape.name.lower(), "power-on load time of the default "
+            "build from a blank array and with one %s record of memory %d, against the "
+            "specification's bound" % (shape.name, index), "default", {1: {}},
+            [("reset_timed",), ("preload", ones(record)), ("reset_timed",)]))
+
     # Programming touches only the memories with pending spares
     scripts.append(Script(
         "fuse_pending_only", "programming of one repaired S72 memory while the T128 memory, "

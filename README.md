@@ -281,6 +281,7 @@ cluster was added (see the known issues for the RTL of each).
 | repair phase, DR-13 case on S72 | 1,026,046 cycles | 1,028,032 (100 runs) | `make test` (`repair_dr13`) |
 | repair phase, dead word line on T128 (298 runs) | 768,740 cycles | 773,092 | `make test` (`repair_sa_wl`) |
 | power-on load, reduced build, blank array / two records | 451 / 708 cycles | 576 / 893 | `make test` (`fuse_load_time`) |
+| power-on load, default build, blank array / one S72 record / one T128 record | 451 / 887 / 1,005 cycles | 576 / 1,084 / 1,189 | `make test` (`fuse_load_time_s72_default`, `fuse_load_time_t128_default`) |
 | fuse bits after two insertions and a supersede | 88 bits used, 30 blown | 2,048 | `make test` (`fuse_two_insertions_reboot`) |
 | standard-cell area, flattened Full default netlist of the layout flow after `repair_design` (77,153 cells) | 8,249 um2 | 7,081 um2 | `make synth` |
 | the same netlist as synthesized, before buffering (72,077 cells), and the run that keeps the hierarchy | 7,121 / 7,071 um2 | none | `make synth` |
