@@ -1016,6 +1016,10 @@ always @(posedge rst_n) rst_release_cycle = cycle;
 
 task automatic check_load_time(input longint bound, input integer records);
   longint taken;
+  if (func_release_cycle <= rst_release_cycle) begin
+    fail("func_rst_n has not risen since the last rst_n release");
+    return;
+  end
   taken = func_release_cycle - rst_release_cycle;
   $display("FIGURE power-on load with %0d records: %0d cycles from rst_n release to func_rst_n, bound %0d", records,
            taken, bound);
