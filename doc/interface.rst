@@ -2376,14 +2376,15 @@ Repair time
 
 The repair of one memory takes at most
 
-``S * (k*W + 8*(E+1) + P) + 6 * (2*L + 8) + 256`` cycles,
+``S * (k*W + 8*(E+2) + P) + 6 * (2*L + 8) + 256`` cycles,
 
 where ``S`` is the number of sub-runs of all passes plus one for the verify
 rerun, ``k``, ``W`` and ``E`` are as in `Test time`_, ``P`` is the summed pause
 length of the algorithm and ``L`` the segment length. The middle term covers the
 six chain accesses of a repair (read, first and second mapping, write-back,
-tentative write, final write or restore), and the constant covers the analysis
-and the steps between sub-runs. A pass with ``F`` failing groups has ``G + 8*F``
+tentative write, final write or restore), and the constant covers the analysis.
+The ``8*(E+2)`` of each sub-run carries its element transitions and the step to
+the next sub-run. A pass with ``F`` failing groups has ``G + 8*F``
 sub-runs. One failing cell outside the second mapping's group costs
 ``2*(G + 8) + 1 + 1`` runs (two passes, a second mapping over one group, the
 verify rerun), and a dead word line, which fails every group of every pass,

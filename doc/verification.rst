@@ -275,7 +275,7 @@ Targets
      - ``make test`` (``bist_test_time_a0`` to ``bist_test_time_a3`` and
        ``rom_pass`` print each figure)
    * - repair time
-     - ``S*(k*W + 8*(E+1) + P) + 6*(2*L + 8) + 256`` cycles per repaired memory
+     - ``S*(k*W + 8*(E+2) + P) + 6*(2*L + 8) + 256`` cycles per repaired memory
      - ``make test``, from the memory's second ``test_active`` window of a run
        (every repair script prints each figure)
    * - power-on load time

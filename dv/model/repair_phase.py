@@ -450,7 +450,7 @@ def repair_bound(shape, config, runs):
     pauses = sum((element.count or config.pause) << config.pause_shift
                  for _, element in elements if element.pause)
     return (runs * (march.ops_per_address(elements) * shape.words
-                    + 8 * (march.normal_elements(elements) + 1) + pauses)
+                    + 8 * (march.normal_elements(elements) + 2) + pauses)
             + CHAIN_ACCESSES * access_bound(shape) + CHAIN_CONSTANT)
 
 

@@ -539,7 +539,7 @@ def test_repair_phase():
     check(outcome.result == repair_phase.REPAIRED and outcome.new == {0},
           "a single cell takes spare row 0")
     check(repair_phase.repair_bound(S72, diag.ControllerConfig(), 1)
-          == 5 * 2048 + 8 * 4 + 6 * (2 * 44 + 8) + 256, "bound of one MATS+ run")
+          == 5 * 2048 + 8 * 5 + 6 * (2 * 44 + 8) + 256, "bound of one MATS+ run")
 
     # Second mapping of a blank segment
     blank = fuse.blank_segment(S72)

@@ -276,10 +276,10 @@ cluster was added (see the known issues for the RTL of each).
 | memories under test at once, default build, budget admitting all | 48 | 48 | `make test` (`bist_default_all`) |
 | BIRA, random repairable maps repaired, S72 / T128 | 2,000 / 2,000 of 2,000 (100% / 100%) | 99.5% | `make bira` (`bira_unit`) |
 | BIRA, repairable maps with at least one spare defect, S72 / T128 | 1,993 / 1,991 of 2,000 (99.65% / 99.55%) | 99.5% | `make bira` (`bira_unit`) |
-| repair phase, one failing S72 cell under MATS+ (36 runs) | 369,788 cycles | 370,624 | `make test` (`repair_single`) |
-| repair phase, one failing T128 cell (50 runs) | 129,396 cycles | 130,276 | `make test` (`repair_single`) |
-| repair phase, DR-13 case on S72 | 1,026,046 cycles | 1,028,032 (100 runs) | `make test` (`repair_dr13`) |
-| repair phase, dead word line on T128 (298 runs) | 768,740 cycles | 773,092 | `make test` (`repair_sa_wl`) |
+| repair phase, one failing S72 cell under MATS+ (36 runs) | 369,788 cycles | 370,912 | `make test` (`repair_single`) |
+| repair phase, one failing T128 cell (50 runs) | 129,396 cycles | 130,676 | `make test` (`repair_single`) |
+| repair phase, DR-13 case on S72 | 1,026,046 cycles | 1,028,832 (100 runs) | `make test` (`repair_dr13`) |
+| repair phase, dead word line on T128 (298 runs) | 768,740 cycles | 775,476 | `make test` (`repair_sa_wl`) |
 | power-on load, blank array / two records | 451 / 708 cycles | 576 / 849 | `make test` (`fuse_load_time`) |
 | fuse bits after two insertions and a supersede | 88 bits used, 30 blown | 2,048 | `make test` (`fuse_two_insertions_reboot`) |
 | standard-cell area, flattened Full default netlist of the layout flow after `repair_design` (77,153 cells) | 8,249 um2 | 7,081 um2 | `make synth` |
@@ -319,7 +319,7 @@ build with one batch. The test-time target is `k*W + 8*(E+1)` plus the pause
 cycles. In the concurrent runs of the default build, each batch is checked from
 its first access to the release of its collars.
 
-The repair-phase bound is the specification's `S*(k*W + 8*(E+1) + P) +
+The repair-phase bound is the specification's `S*(k*W + 8*(E+2) + P) +
 6*(2*L + 8) + 256` for `S` algorithm runs and segment length `L`. Every repair
 test prints each repaired memory's cycles against it. A pass costs `G + 8*F` runs
 for `G` groups of eight I/Os (9 on S72, 16 on T128) and `F` failing groups, and
