@@ -827,6 +827,11 @@ Scenario and script files are in ``dv/tests/cases``.
    * - ``repair_func_traffic``, ``repair_default``
      - a repair phase beside traffic on a neighbour, and two failing memories
        of one batch (default build)
+   * - ``repair_program_t128``, ``repair_program_default``
+     - a T128 row with fails in eight groups (reduced build) and in five groups
+       (memory 16, default build) repaired under the one-element user program
+       ⇑(wD,rD,w~D,r~D), whose short sub-runs test the repair-time bound
+       closest
    * - ``repair_tap``, ``repair_wsp``
      - ``rep_single.txt`` with every register access through WDR_REG
    * - ``fuse_two_insertions_reboot``

@@ -68,6 +68,7 @@ class ControllerConfig:
     stop_element: int = 0
     stop_address: int = 0
     stop_op: int = 0
+    store: tuple = None
 
     def line(self, controller):
         return "ctrl %d %d %d %d %d %d %d %d %d %d %x %d" % (

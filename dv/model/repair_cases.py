@@ -8,6 +8,7 @@ from dataclasses import dataclass, field
 
 import diag
 import fuse
+import march
 import repair_phase as rp
 from diag import ControllerConfig
 from memory import Fault
@@ -374,6 +375,8 @@ def script_text(script):
         elif kind == "ctrl":
             controller, config, repair = step[1], step[2], step[3]
             state.configs[controller] = config
+            if config.store is not None:
+                lines.append("prog " + " ".join("%05x" % word for word in config.store))
             lines.append("ctrl %d %d %d %d %d" % (controller, config.algo, config.order,
                                                    config.background, repair))
         elif kind in ("run", "run_traffic", "refuse_in_run"):
@@ -472,6 +475,9 @@ def dead_sense_amplifier(bit, value=0):
 
 
 MATS = ControllerConfig(algo=0, order=0, background=1)
+SHORT_PROGRAM = ControllerConfig(algo=32, background=1, store=tuple(
+    [march.element_word([(1, 0), (0, 0), (1, 1), (0, 1)], last=True)]
+    + [0] * (march.STORE_SIZE - 1)))
 ABORT_DELAYS = (0, 1, 2, 4, 8, 16, 32, 48, 64, 96, 128, 160, 192, 224, 256, 320)
 MAIN_DELAYS = (100, 2000, 40000)
 SWEEP_OFFSETS = tuple(range(-3, 4))
@@ -723,6 +729,19 @@ def script_list():
              20: [cell(default_t128, 255, 1, 127, 1)]}},
         [("reset",), ("load", 1)] + [("ctrl", c, MATS, 1) for c in (0, 2)]
         + repair_then_plain([2, 5, 20])))
+
+    # Repair under a one-element user program, whose short sub-runs leave the least room
+    # for the steps between them
+    for name, build, index, groups in (("rep_program_t128", "reduced", 1, 8),
+                                       ("rep_program_default", "default", 16, 5)):
+        shape = diag.shape_of(build, index)
+        scripts.append(Script(
+            name, "a %s row with fails in %d groups repaired under the one-element user program "
+            "up(wD, rD, w~D, r~D) on the %s build" % (shape.name, groups, build), build,
+            {1: {index: [cell(shape, 200, 1, 8 * group + 3, group & 1)
+                         for group in range(1, groups + 1)]}},
+            [("reset",), ("load", 1), ("ctrl", cluster_of(build, index), SHORT_PROGRAM, 1)]
+            + repair_then_plain([index])))
 
     # Resets of one domain during a programming and during the power-on load
     scripts.append(Script(

@@ -101,7 +101,7 @@ def row_addresses(shape, physical, select):
 
 def stream_of(shape, config):
     return diag.stream_for(shape, config.algo, config.order, config.background, config.pause,
-                           config.pause_shift, None)
+                           config.pause_shift, config.store)
 
 
 def sub_run(memory, stream, iosel):
@@ -446,7 +446,7 @@ def _check_analysis(shape, segment, records, cells, tentative, assignment, super
 
 
 def repair_bound(shape, config, runs):
-    elements = march.program_elements(config.algo)
+    elements = march.program_elements(config.algo, config.store)
     pauses = sum((element.count or config.pause) << config.pause_shift
                  for _, element in elements if element.pause)
     return (runs * (march.ops_per_address(elements) * shape.words

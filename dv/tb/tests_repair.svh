@@ -134,6 +134,21 @@ task automatic repair_configure(input integer c, input integer algorithm, input 
   bist_write(controller_register(c, CREG_STOP_AT), 32'd0);
 endtask
 
+task automatic script_program(input string tokens[$]);
+  logic [19:0] store[0:PROG_WORDS-1];
+  logic [31:0] data;
+  if (tokens.size() != PROG_WORDS + 1) begin
+    fail($sformatf("prog step with %0d words", tokens.size() - 1));
+    return;
+  end
+  for (int n = 0; n < PROG_WORDS; n = n + 1) store[n] = 20'(tokens[1+n].atohex());
+  for (int n = 0; n < PROG_WORDS; n = n + 1) bist_write(REG_PROG0 + n, {12'd0, store[n]});
+  for (int n = 0; n < PROG_WORDS; n = n + 1) begin
+    bist_read(REG_PROG0 + n, data);
+    check_eq($sformatf("PROG%0d read back", n), data, {12'd0, store[n]});
+  end
+endtask
+
 task automatic set_repair_bit(input integer c, input bit repair);
   logic [31:0] word;
   bist_read(controller_register(c, CREG_CFG), word);
@@ -1590,6 +1605,10 @@ task automatic script_step(input string line);
     end
     "load": script_load(tokens[1].atoi(), 1'b0);
     "load_only": script_load(tokens[1].atoi(), 1'b1);
+    "prog": begin
+      note("program store write");
+      script_program(tokens);
+    end
     "ctrl": repair_configure(tokens[1].atoi(), tokens[2].atoi(), tokens[3].atoi(), tokens[4].atoi(), tokens[5].atoi() != 0);
     "run": begin
       if (tokens[2] == "1") note($sformatf("run of memories 0x%s with repair", tokens[1]));

@@ -280,6 +280,8 @@ cluster was added (see the known issues for the RTL of each).
 | repair phase, one failing T128 cell (50 runs) | 129,396 cycles | 130,676 | `make test` (`repair_single`) |
 | repair phase, DR-13 case on S72 | 1,026,046 cycles | 1,028,832 (100 runs) | `make test` (`repair_dr13`) |
 | repair phase, dead word line on T128 (298 runs) | 768,740 cycles | 775,476 | `make test` (`repair_sa_wl`) |
+| repair phase, T128 row with fails in eight groups under the one-element user program ⇑(wD,rD,w~D,r~D) (162 runs) | 335,188 cycles | 336,340 | `make test` (`repair_program_t128`) |
+| repair phase, the same program on memory 16 of the default build, fails in five groups (114 runs) | 236,035 cycles | 236,884 | `make test` (`repair_program_default`) |
 | power-on load, blank array / two records | 451 / 708 cycles | 576 / 849 | `make test` (`fuse_load_time`) |
 | fuse bits after two insertions and a supersede | 88 bits used, 30 blown | 2,048 | `make test` (`fuse_two_insertions_reboot`) |
 | standard-cell area, flattened Full default netlist of the layout flow after `repair_design` (77,153 cells) | 8,249 um2 | 7,081 um2 | `make synth` |
