@@ -275,7 +275,7 @@ Targets
      - ``make test`` (``bist_test_time_a0`` to ``bist_test_time_a3`` and
        ``rom_pass`` print each figure)
    * - repair time
-     - ``S*(k*W + 8*(E+1) + P) + 6*(2*L + 8) + 256`` cycles per repaired memory
+     - ``S*(k*W + 8*(E+2) + P) + 6*(2*L + 8) + 256`` cycles per repaired memory
      - ``make test``, from the memory's second ``test_active`` window of a run
        (every repair script prints each figure)
    * - power-on load time
@@ -830,6 +830,11 @@ Scenario and script files are in ``dv/tests/cases``.
    * - ``repair_func_traffic``, ``repair_default``
      - a repair phase beside traffic on a neighbour, and two failing memories
        of one batch (default build)
+   * - ``repair_program_t128``, ``repair_program_default``
+     - a T128 row with fails in eight groups (reduced build) and in five groups
+       (memory 16, default build) repaired under the one-element user program
+       ⇑(wD,rD,w~D,r~D), whose short sub-runs test the repair-time bound
+       closest
    * - ``repair_tap``, ``repair_wsp``
      - ``rep_single.txt`` with every register access through WDR_REG
    * - ``fuse_two_insertions_reboot``
