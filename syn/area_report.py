@@ -138,11 +138,28 @@ def units_of(units, unit_count):
 
 
 LABELS = ("unbuffered", "buffered")
-CHECKS = ("setup", "hold")
+# Timed corner of each check
+TIMED = (("WC", "setup"), ("WC", "hold"))
+
+# Checks that every build has paths for, so a missing result fails. Path delay
+# holds the maximum-delay crossings, which have no hold check.
+REQUIRED = {
+    "clk": TIMED,
+    "tck": TIMED,
+    "path_delay": (("WC", "setup"),),
+    "asynchronous": TIMED,
+}
+
+# The asynchronous group carries recovery and removal in the setup and hold checks
+CHECK_NAMES = {("asynchronous", "setup"): "recovery", ("asynchronous", "hold"): "removal"}
+
+
+def check_name(group, check):
+    return CHECK_NAMES.get((group, check), check)
 
 
 def read_summary(path):
-    """Read the summary that sta.tcl writes for both netlists."""
+    """Read the summary that sta.tcl writes for the netlists."""
     summary = {"check": None, "ports": None, "missing": [], "area": {}, "slack": {}}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
@@ -150,6 +167,8 @@ def read_summary(path):
             if not fields:
                 continue
             kind = fields[0]
+            timed = (len(fields) >= 5 and fields[1] in LABELS
+                     and (fields[2], fields[4]) in TIMED)
             try:
                 if kind == "check" and len(fields) == 2:
                     summary["check"] = int(fields[1])
@@ -159,14 +178,11 @@ def read_summary(path):
                     summary["missing"].append(" ".join(fields[1:]))
                 elif kind == "area" and len(fields) == 4 and fields[1] in LABELS:
                     summary["area"][fields[1]] = (float(fields[2]), int(fields[3]))
-                elif (kind == "slack" and len(fields) == 6 and fields[1] in LABELS
-                      and fields[4] in CHECKS and fields[5] == "none"):
-                    summary["slack"][(fields[1], fields[3], fields[4])] = None
-                elif (kind == "slack" and len(fields) == 10 and fields[1] in LABELS
-                      and fields[4] in CHECKS):
-                    summary["slack"][(fields[1], fields[3], fields[4])] = (
-                        float(fields[5]), float(fields[6]), int(fields[7]), fields[8], fields[9],
-                        fields[2])
+                elif kind == "slack" and timed and len(fields) == 6 and fields[5] == "none":
+                    summary["slack"][(fields[1], fields[2], fields[3], fields[4])] = None
+                elif kind == "slack" and timed and len(fields) == 10:
+                    summary["slack"][(fields[1], fields[2], fields[3], fields[4])] = (
+                        float(fields[5]), float(fields[6]), int(fields[7]), fields[8], fields[9])
                 else:
                     raise ParseError(f"{path}:{number}: cannot parse: {line.strip()}")
             except ValueError as error:
@@ -181,12 +197,15 @@ def read_summary(path):
     for label in LABELS:
         if label not in summary["area"]:
             raise ParseError(f"{path}: no area of the {label} netlist")
-        for clock in ("clk", "tck"):
-            for check in CHECKS:
-                if (label, clock, check) not in summary["slack"]:
-                    raise ParseError(f"{path}: no {check} result for {clock}, {label}")
-            if summary["slack"][(label, clock, "setup")] is None:
-                raise ParseError(f"{path}: no constrained setup path on {clock}, {label}")
+
+    # Every group needs a line for each label and timed check
+    groups = {group for _, _, group, _ in summary["slack"]}
+    for group in groups:
+        for label in LABELS:
+            for corner, check in TIMED:
+                if (label, corner, group, check) not in summary["slack"]:
+                    raise ParseError(f"{path}: no {check_name(group, check)} line for"
+                                     f" {group} at {corner}, {label}")
     return summary
 
 
@@ -196,7 +215,7 @@ def group_order(group):
 
 
 def report_netlists(summary, variant, synthesized):
-    """Print the areas of the flattened netlist and its timing before and after buffering."""
+    """Print the areas of the flattened netlist before and after buffering."""
     name = "Full" if variant == "full" else "Lean"
     area_before, cells_before = summary["area"]["unbuffered"]
     area_after, cells_after = summary["area"]["buffered"]
@@ -209,40 +228,48 @@ def report_netlists(summary, variant, synthesized):
 
 
 def report_timing(summary):
+    """Print the slack table and fail on negative or missing slack of the buffered netlist."""
     slack = summary["slack"]
-    groups = sorted({group for _, group, _ in slack}, key=group_order)
-    corners = {value[5] for value in slack.values() if value}
-    print(f"timing: corner {', '.join(sorted(corners))}, wires without load, ideal clocks, so hold"
-          " is checked before clock tree synthesis; the asynchronous group holds recovery"
-          " (setup) and removal (hold)")
-    print(f"timing:   {'group':13s} {'check':5s} {'worst, ps':>10s} {'TNS, ps':>12s}"
+    groups = sorted({group for _, _, group, _ in slack} | set(REQUIRED), key=group_order)
+    print("timing: wires without load, ideal clocks, so hold is checked before clock tree"
+          " synthesis; the asynchronous group holds recovery (setup) and removal (hold)")
+    print(f"timing:   {'group':13s} {'check':8s} {'corner':6s} {'worst, ps':>10s} {'TNS, ps':>12s}"
           f" {'failing':>8s} | {'unbuffered':>10s} {'TNS, ps':>12s} {'failing':>8s}")
-    negative = False
     for group in groups:
-        for check in CHECKS:
+        for corner, check in TIMED:
             cells = []
             for label in ("buffered", "unbuffered"):
-                value = slack.get((label, group, check))
+                value = slack.get((label, corner, group, check))
                 if value is None:
                     cells.append(f"{'none':>10s} {'':>12s} {'':>8s}")
                 else:
                     cells.append(f"{value[0]:10.1f} {value[1]:12.1f} {value[2]:8d}")
-            value = slack.get(("buffered", group, check))
-            negative |= bool(value) and value[0] < 0
-            print(f"timing:   {group:13s} {check:5s} {cells[0]} | {cells[1]}")
+            print(f"timing:   {group:13s} {check_name(group, check):8s} {corner:6s}"
+                  f" {cells[0]} | {cells[1]}")
+
+    status = 0
     for group in groups:
-        for check in CHECKS:
-            value = slack.get(("buffered", group, check))
-            if value:
-                state = "met" if value[0] >= 0 else "MISS"
-                print(f"timing: worst {group} {check} after buffering {value[0]:.1f} ps {state}:"
-                      f" {value[3]} -> {value[4]}")
-    if negative:
-        print("timing: negative slack after buffering")
+        for corner, check in TIMED:
+            value = slack.get(("buffered", corner, group, check))
+            name = check_name(group, check)
+            if value is None:
+                if (corner, check) in REQUIRED.get(group, ()):
+                    print(f"timing: FAIL no {name} path in group {group} at {corner}"
+                          " after buffering")
+                    status = 1
+                continue
+            state = "met" if value[0] >= 0 else "FAIL"
+            print(f"timing: worst {group} {name} at {corner} after buffering {value[0]:.1f} ps"
+                  f" {state}: {value[3]} -> {value[4]}")
+            if value[0] < 0:
+                print(f"timing: FAIL negative {name} slack in group {group} at {corner}:"
+                      f" TNS {value[1]:.1f} ps over {value[2]} endpoints, see sta_failing.txt")
+                status = 1
+    if status:
+        print("timing: the buffered netlist fails timing")
     else:
         print("timing: no negative slack after buffering")
 
-    status = 0
     ports, missing = summary["ports"]
     print(f"timing: {ports - missing} of {ports} data ports carry minimum and maximum delays")
     for line in summary["missing"]:
