@@ -138,8 +138,10 @@ def units_of(units, unit_count):
 
 
 LABELS = ("unbuffered", "buffered")
-# Timed corner of each check
-TIMED = (("WC", "setup"), ("WC", "hold"))
+AREA_LABELS = ("unbuffered", "designed", "buffered")
+
+# Timed corner of each check: setup at the slow corner, hold at both
+TIMED = (("WC", "setup"), ("WC", "hold"), ("BC", "hold"))
 
 # Checks that every build has paths for, so a missing result fails. Path delay
 # holds the maximum-delay crossings, which have no hold check.
@@ -160,7 +162,8 @@ def check_name(group, check):
 
 def read_summary(path):
     """Read the summary that sta.tcl writes for the netlists."""
-    summary = {"check": None, "ports": None, "missing": [], "area": {}, "slack": {}}
+    summary = {"check": None, "ports": None, "missing": [], "area": {}, "hold_buffers": None,
+               "slack": {}}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.split()
@@ -176,8 +179,10 @@ def read_summary(path):
                     summary["ports"] = (int(fields[1]), int(fields[2]))
                 elif kind == "port_missing" and len(fields) == 4:
                     summary["missing"].append(" ".join(fields[1:]))
-                elif kind == "area" and len(fields) == 4 and fields[1] in LABELS:
+                elif kind == "area" and len(fields) == 4 and fields[1] in AREA_LABELS:
                     summary["area"][fields[1]] = (float(fields[2]), int(fields[3]))
+                elif kind == "hold_buffers" and len(fields) == 3:
+                    summary["hold_buffers"] = (int(fields[1]), float(fields[2]))
                 elif kind == "slack" and timed and len(fields) == 6 and fields[5] == "none":
                     summary["slack"][(fields[1], fields[2], fields[3], fields[4])] = None
                 elif kind == "slack" and timed and len(fields) == 10:
@@ -194,9 +199,11 @@ def read_summary(path):
     if len(summary["missing"]) != summary["ports"][1]:
         raise ParseError(f"{path}: {summary['ports'][1]} ports without delays counted,"
                          f" {len(summary['missing'])} listed")
-    for label in LABELS:
+    for label in AREA_LABELS:
         if label not in summary["area"]:
             raise ParseError(f"{path}: no area of the {label} netlist")
+    if summary["hold_buffers"] is None:
+        raise ParseError(f"{path}: no hold buffer count")
 
     # Every group needs a line for each label and timed check
     groups = {group for _, _, group, _ in summary["slack"]}
@@ -215,15 +222,21 @@ def group_order(group):
 
 
 def report_netlists(summary, variant, synthesized):
-    """Print the areas of the flattened netlist before and after buffering."""
+    """Print the areas of the flattened netlist before and after each repair."""
     name = "Full" if variant == "full" else "Lean"
     area_before, cells_before = summary["area"]["unbuffered"]
+    area_designed, cells_designed = summary["area"]["designed"]
     area_after, cells_after = summary["area"]["buffered"]
+    hold_count, hold_area = summary["hold_buffers"]
     print(f"summary: {name} default, flattened netlist of the layout flow's synthesis,"
           f" {cells_before} cells, {synthesized:.2f} um2 (OpenROAD sums {area_before:.2f} um2)")
-    print(f"summary: {name} default after repair_design, {cells_after} cells,"
-          f" {area_after:.2f} um2 ({cells_after - cells_before:+d} cells,"
-          f" {area_after - area_before:+.2f} um2)")
+    print(f"summary: {name} default after repair_design, {cells_designed} cells,"
+          f" {area_designed:.2f} um2 ({cells_designed - cells_before:+d} cells,"
+          f" {area_designed - area_before:+.2f} um2)")
+    print(f"summary: {name} default after the hold repair, {cells_after} cells,"
+          f" {area_after:.2f} um2 ({cells_after - cells_designed:+d} cells,"
+          f" {area_after - area_designed:+.2f} um2; {hold_count} hold buffers,"
+          f" {hold_area:.2f} um2)")
     return area_after
 
 

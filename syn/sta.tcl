@@ -4,7 +4,6 @@ source $::env(SCRIPTS_DIR)/load.tcl
 source [file join [file dirname [info script]] timing.tcl]
 
 set out $::env(WM_SYNTH_DIR)
-set corner WC
 
 proc wm_read_file {path} {
   set handle [open $path]
@@ -26,14 +25,43 @@ proc wm_cell_area {} {
   return [list $area $count]
 }
 
-proc wm_summary {summary failing label corner} {
+proc wm_area_line {summary label} {
   lassign [wm_cell_area] area count
   puts $summary [format "area %s %.3f %d" $label $area $count]
   puts [format "sta: %s netlist, %d cells, %.2f um2" $label $count $area]
+}
+
+# Setup and hold at the slow corner, and hold at the fast corner too, because
+# the hold repair works on both
+proc wm_summary {summary failing label} {
+  wm_area_line $summary $label
   foreach group [wm_path_groups] {
     foreach delay {max min} {
-      wm_group_slack $summary $failing $label $corner $group $delay
+      wm_group_slack $summary $failing $label WC $group $delay
     }
+    wm_group_slack $summary $failing $label BC $group min
+  }
+}
+
+# Count the buffers that the hold repair inserted, by the name the resizer gives them
+proc wm_hold_buffers {summary} {
+  set block [ord::get_db_block]
+  set dbu [$block getDbUnitsPerMicron]
+  set count 0
+  set area 0.0
+  array set by_master {}
+  foreach inst [$block getInsts] {
+    if {[string match hold* [$inst getName]]} {
+      set master [$inst getMaster]
+      set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+      incr count
+      incr by_master([$master getName])
+    }
+  }
+  puts $summary [format "hold_buffers %d %.3f" $count $area]
+  puts [format "sta: %d hold buffers, %.2f um2" $count $area]
+  foreach name [lsort [array names by_master]] {
+    puts "sta:   $name $by_master($name)"
   }
 }
 
@@ -64,7 +92,7 @@ wm_port_delays $summary $out/sta_written.sdc
 
 # Time the netlist as synthesized
 puts "sta: timing the synthesized netlist"
-wm_summary $summary "" unbuffered $corner
+wm_summary $summary "" unbuffered
 
 # Buffer for fanout, slew and capacitance without placement, so wires add no load.
 # Plain repair_design leaves unplaced drivers alone, so the pre-placement round is
@@ -76,14 +104,27 @@ append_env_var repair_args CAP_MARGIN -cap_margin 1
 append_env_var repair_args SLEW_MARGIN -slew_margin 1
 log_cmd repair_design {*}$repair_args
 puts "sta: repair_design took [expr {[clock seconds] - $start}] s"
+wm_area_line $summary designed
+
+# Repair hold with the layout flow's hold margin, so the judged netlist carries
+# the delay cells that the macro port hold budget needs
+puts "sta: buffering for hold with repair_timing"
+set start [clock seconds]
+set hold_args {-hold -verbose}
+append_env_var hold_args HOLD_SLACK_MARGIN -hold_margin 1
+log_cmd repair_timing {*}$hold_args
+puts "sta: repair_timing took [expr {[clock seconds] - $start}] s"
+wm_hold_buffers $summary
 
 # Time the buffered netlist and write its worst paths
 puts "sta: timing the buffered netlist"
-wm_summary $summary $failing buffered $corner
+wm_summary $summary $failing buffered
 close $failing
 close $summary
 report_checks -path_delay max -group_path_count 5 -format full_clock \
-  -fields {slew capacitance fanout} -corner $corner > $out/sta_setup.txt
+  -fields {slew capacitance fanout} -corner WC > $out/sta_setup.txt
 report_checks -path_delay min -group_path_count 5 -format full_clock \
-  -corner $corner > $out/sta_hold.txt
+  -corner WC > $out/sta_hold.txt
+report_checks -path_delay min -group_path_count 5 -format full_clock \
+  -corner BC > $out/sta_hold_bc.txt
 puts "sta: done"

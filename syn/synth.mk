@@ -14,7 +14,7 @@ synth: $(SYNTH_VARIANTS:%=synth-%)
 # The Full build keeps its reports in build/synth, Lean in build/synth_lean. The area
 # per unit comes from a run that keeps the hierarchy, and the area target and the
 # timing are judged on the flattened netlist of the layout flow's synthesis after
-# repair_design has buffered it.
+# repair_design and the hold repair have buffered it.
 synth-full: SYNTH_DIR := build/synth
 synth-lean: SYNTH_DIR := build/synth_lean
 
@@ -52,7 +52,7 @@ $(SYNTH_VARIANTS:%=synth-%): synth-%: $(FLOW_SYNTH_DIR)%/netlist.v
 	SYNTH_TOP=wm_mbist_$* SYNTH_FILELIST=rtl/$*_default.f SYNTH_DIR=$(SYNTH_DIR) \
 		TMPDIR=/tmp PNR_XP_CELLS=$(PNR_XP_CELLS) yosys -q -l $(SYNTH_DIR)/synth.log -c syn/synth.tcl \
 		|| { tail -n 30 $(SYNTH_DIR)/synth.log >&2; echo "synth: yosys failed" >&2; exit 1; }
-	@echo "synth: $* flattened netlist before and after repair_design, log in $(SYNTH_DIR)/sta.log"
+	@echo "synth: $* flattened netlist before and after buffering, log in $(SYNTH_DIR)/sta.log"
 	WM_SYNTH_DIR=$(CURDIR)/$(SYNTH_DIR) $(FLOW_SYNTH) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
 		RUN_LOG_NAME_STEM=wm_sta run > $(SYNTH_DIR)/sta.log 2>&1 \
 		|| { grep -v STA-1111 $(SYNTH_DIR)/sta.log | tail -n 30 >&2; echo "synth: timing failed" >&2; exit 1; }
