@@ -184,8 +184,9 @@ count from the platform macro of the same port type and depth class.
 The sum over 48 macros is 141,620 um2, so the area target is 7,081 um2. It is
 judged on the flattened netlist of the complete Full default build, at the slow
 corner with the platform's RVT cells, after OpenROAD's ``repair_design`` has
-buffered it for fanout, slew and capacitance. Timing is read on that same
-netlist, so one netlist carries both figures. The default build holds no ROM, so
+buffered it for fanout, slew and capacitance and ``repair_timing -hold`` has
+buffered it for hold at both corners. Timing is read on that same netlist, so
+one netlist carries both figures. The default build holds no ROM, so
 the R32 shape takes no part in the target.
 
 Scramble tables

@@ -236,7 +236,7 @@ The unit benches do not use `tb_top` and build in 3 s to 128 s of CPU.
 | `make coverage` | line, branch and covergroup coverage of every simulation test on instrumented builds, per unit; not in CI, about 22 minutes with `COV_JOBS=8 COV_SIM_JOBS=4` on eight free cores |
 | `make detect` | detection of the strongest algorithm per shape and of the ROM fault models by the reference model |
 | `make bira` | the repair-analysis unit testbench on two sets of 2,000 repairable maps per shape and the special maps, with both BIRA figures and every miss |
-| `make synth` | area per unit and per collar from a run that keeps the hierarchy, then the flattened netlists of the layout flow's synthesis before and after OpenROAD's `repair_design`: the buffered Full area against the target, the Lean areas, and setup and hold per clock at the slow corner with ideal clocks, and last the area per collar of every shape, the ROM collar included, from a hierarchical run of the Full reduced build, and the in-field additions of that build (each collar shape, each spine, the sequencer with its register fields, and every module that grew) against a second hierarchical run of it at `INFIELD` 0 |
+| `make synth` | area per unit and per collar from a run that keeps the hierarchy, then the flattened netlists of the layout flow's synthesis before and after buffering by OpenROAD's `repair_design` and `repair_timing -hold`: the buffered Full area against the target, the Lean areas, the hold buffers, and slack per clock with ideal clocks (setup and recovery at the slow corner, hold and removal at both corners), failing on negative or missing slack, and last the area per collar of every shape, the ROM collar included, from a hierarchical run of the Full reduced build, and the in-field additions of that build (each collar shape, each spine, the sequencer with its register fields, and every module that grew) against a second hierarchical run of it at `INFIELD` 0 |
 | `make pnr` | the OpenROAD flow on the Full and then the Lean reduced build (one memory per shape, the ROM cluster included) through detailed route, and a report per layout of cells, area, utilization, setup and hold slack per clock at both corners on the extracted layout, router DRC violations, unrouted nets, antenna violations by net, and the minimum and maximum delay of every port; `make pnr-full_reduced` and `make pnr-lean_reduced` lay out one build, and `make pnr-report-full_reduced` and `make pnr-report-lean_reduced` report an existing layout again |
 | `make gls` | the layout flow's netlist of each default build simulated in Icarus from X: reset, control outputs known, TAP, registers, MATS+ with and without a fault on one memory of each SRAM shape, the S72 functional port through SECDED, the T128 functional ports, and the unused R32 port group at 0 with its inputs driven to ones; it shares the flow synthesis in `build/flow_synth_full` and `build/flow_synth_lean` with `make synth` |
 
@@ -272,7 +272,7 @@ cluster was added (see the known issues for the RTL of each).
 | in-field test time, S72 / T128 / S32 / R32 | 28,678 / 7,176 / 3,589 / 4,104 cycles | 28,760 / 7,256 / 3,672 / 4,120 | `make test` (`ift_pass`) |
 | in-field preemption latency, grant fall to `ift_req` fall, worst over every phase, S72 / T128 / S32 / R32 | 8,203 / 2,063 / 1,033 / 17 cycles | 8,224 / 2,080 / 1,056 / 32 | `make test` (`ift_preempt_*`) |
 | fault-free memories holding exactly their original words after an in-field end other than a hold or a reset (pass, preemption and abort in every element) | every end checked, every word | all | `make test` (`ift_pass`, `ift_preempt_*`, `ift_abort_*`, `ift_cases_*`) |
-| in-field additions in the Full reduced build, hierarchical run at `INFIELD` 1 against 0: S72 / T128 / S32 collar, sequencer with its registers, whole build | +15.00 / +38.13 / +10.34 um2 each, 132.75 um2, +250.19 um2 | none | `make synth` |
+| in-field additions in the Full reduced build, hierarchical run at `INFIELD` 1 against 0: S72 / T128 / S32 collar, sequencer with its registers, whole build | +14.96 / +38.13 / +10.34 um2 each, 134.57 um2, +251.16 um2 | none | `make synth` |
 | memories under test at once, default build, budget admitting all | 48 | 48 | `make test` (`bist_default_all`) |
 | BIRA, random repairable maps repaired, S72 / T128 | 2,000 / 2,000 of 2,000 (100% / 100%) | 99.5% | `make bira` (`bira_unit`) |
 | BIRA, repairable maps with at least one spare defect, S72 / T128 | 1,993 / 1,991 of 2,000 (99.65% / 99.55%) | 99.5% | `make bira` (`bira_unit`) |
@@ -282,13 +282,15 @@ cluster was added (see the known issues for the RTL of each).
 | repair phase, dead word line on T128 (298 runs) | 768,740 cycles | 773,092 | `make test` (`repair_sa_wl`) |
 | power-on load, blank array / two records | 451 / 708 cycles | 576 / 849 | `make test` (`fuse_load_time`) |
 | fuse bits after two insertions and a supersede | 88 bits used, 30 blown | 2,048 | `make test` (`fuse_two_insertions_reboot`) |
-| standard-cell area, flattened Full default netlist of the layout flow after `repair_design` (77,153 cells) | 8,249 um2 | 7,081 um2 | `make synth` |
-| the same netlist as synthesized, before buffering (72,077 cells), and the run that keeps the hierarchy | 7,121 / 7,071 um2 | none | `make synth` |
-| the same three figures with the xp drive strengths left out, on the RTL before the lag counter's op index had a reset | 9,527 / 8,304 / 7,896 um2 | 7,081 um2 on the buffered netlist | `make synth PNR_XP_CELLS=0` |
-| standard-cell area, Lean default: after `repair_design` (58,081 cells), flattened (54,026 cells), run that keeps the hierarchy | 6,092 / 5,098 / 5,393 um2 | none | `make synth` |
-| area of the asynchronous resets on every counter and index that sequences a state machine or decides when something ends (engine, lag counter, diagnosis, BIRA, scheduler), against version 1.1, measured on the RTL before the in-field test and the two repair-abort fixes: Full buffered / synthesized / hierarchical, Lean the same | +68.0 / +71.9 / +65.1 um2, +40.1 / +38.1 / +34.5 um2 | none | `make synth` |
-| worst slack after `repair_design`, slow corner, ideal clocks, Full default: setup clk 2.22 ns, tck 20 ns, paths under a maximum-delay exception; hold clk, tck; recovery / removal | 0 ps (a program-store latch borrowing), +5,623 ps, +284 ps; +59.9 ps, +66.6 ps; +1,840 / +292 ps; total negative slack 0 | 0 | `make synth` |
-| the same for the Lean default | 0 ps, +5,620 ps, +323 ps; +50.4 ps, +66.6 ps; +1,928 / +212 ps; total negative slack 0 | 0 | `make synth` |
+| standard-cell area, flattened Full default netlist of the layout flow after `repair_design` and the hold repair (85,348 cells) | 9,108 um2 | 7,081 um2 | `make synth` |
+| the same netlist after `repair_design` alone (76,980 cells), as synthesized (71,907 cells), and the run that keeps the hierarchy | 8,254 / 7,119 / 7,075 um2 | none | `make synth` |
+| hold buffers that `repair_timing -hold` inserts, Full / Lean default | 8,368 cells, 854 um2 / 5,931 cells, 605 um2, all HB4xp67 | none | `make synth` |
+| Full default with the xp drive strengths left out, on the RTL before the lag counter's op index had a reset and before the hold repair: after `repair_design`, as synthesized, run that keeps the hierarchy | 9,527 / 8,304 / 7,896 um2 | 7,081 um2 on the buffered netlist | `make synth PNR_XP_CELLS=0` |
+| standard-cell area, Lean default: after `repair_design` and the hold repair (64,093 cells), after `repair_design` alone (58,162 cells), flattened (54,109 cells), run that keeps the hierarchy | 6,697 / 6,092 / 5,101 / 5,399 um2 | none | `make synth` |
+| area of the asynchronous resets on every counter and index that sequences a state machine or decides when something ends (engine, lag counter, diagnosis, BIRA, scheduler), against version 1.1, measured on the RTL before the in-field test and the two repair-abort fixes and before the hold repair: Full after `repair_design` / synthesized / hierarchical, Lean the same | +68.0 / +71.9 / +65.1 um2, +40.1 / +38.1 / +34.5 um2 | none | `make synth` |
+| worst slack after `repair_design` and the hold repair, ideal clocks, Full default: setup at the slow corner, clk 2.22 ns, tck 20 ns, paths under a maximum-delay exception; hold at the slow / fast corner, clk, tck; recovery; removal at the slow / fast corner | 0 ps (a program-store latch borrowing), +5,587 ps, +320 ps; +50.2 / +0.6 ps, +66.6 / +30.1 ps; +1,840 ps; +292 / +143 ps; total negative slack 0 | 0 | `make synth` |
+| the same for the Lean default | 0 ps, +5,622 ps, +286 ps; +50.2 / +2.2 ps, +66.6 / +30.1 ps; +1,855 ps; +281 / +139 ps; total negative slack 0 | 0 | `make synth` |
+| worst clk hold slack of the synthesized netlist, before buffering, slow / fast corner: Full, Lean | -33.1 / -94.5 ps (1,558 / 5,440 endpoints), -32.3 / -93.8 ps (568 / 4,464 endpoints) | none | `make synth` |
 | ports with a minimum and a maximum delay, Full / Lean | 17,360 of 17,360 (the one-bit `ift_req` and `ift_gnt` included), 16,241 of 16,241 | all | `make synth` |
 | Full reduced layout (one memory per shape, four clusters with the ROM), routed: cells, standard-cell area, utilization | 28,218 cells, 3,165 um2, 46.9% (373 hold buffers, 38.1 um2) | none | `make pnr-full_reduced` |
 | the same layout: router DRC violations, unrouted nets, antenna violations, data ports with a minimum and a maximum delay | 0, 0, 0, 1,339 of 1,339 | 0, 0, 0, all | `make pnr-full_reduced` |
@@ -306,7 +308,7 @@ cluster was added (see the known issues for the RTL of each).
 | the same layout: router DRC violations, unrouted nets, antenna violations, data ports with a minimum and a maximum delay | 0, 0, 0, 1,039 of 1,039 | 0, 0, 0, all | `make pnr-lean_reduced PNR_XP_CELLS=0` |
 | the same layout, worst setup / hold slack at the slow corner: clk, tck, maximum-delay paths, recovery / removal | 0 ps (the same latch) / +37.4 ps, +5,616 / +64.3 ps, +362 ps, +1,520 / +167 ps; total negative slack 0 | 0 | `make pnr-lean_reduced PNR_XP_CELLS=0` |
 | the same at the fast corner | 0 ps / +10.5 ps, +5,815 / +28.6 ps, +870 ps, +1,866 / +76 ps; total negative slack 0 | 0 | `make pnr-lean_reduced PNR_XP_CELLS=0` |
-| gate-level simulation of the layout flow's netlists from X in Icarus: Full (72,077 cells, the one-bit in-field ports included) and Lean (54,026 cells) | both pass, 0 errors, 0 X reports, no unknown control output after reset, Full in 126 s and Lean in 115 s | pass | `make gls` |
+| gate-level simulation of the layout flow's netlists from X in Icarus: Full (71,907 cells, the one-bit in-field ports included) and Lean (54,109 cells) | both pass, 0 errors, 0 X reports, no unknown control output after reset, Full in 114 s and Lean in 107 s | pass | `make gls` |
 | line and branch coverage per unit over the whole list, Full and Lean builds merged, on the version 1.1 RTL and test list | every unit at 90% or with each miss waived, lowest `wm_repair_seq` 93.1% / 93.7%, the ROM collar 25 of 25 lines and 14 of 14 branches; every covergroup bin hit (run x shape x order x background 180/180, repair outcome x shape 12/12, CAM overflow by op 6/6, fuse errors 4/4, reset x programming phase 18/18, reset x load phase 15/15, ROM runs 7/7, ROM refusals 5/5, ROM collar events 6/6, resets in a ROM run 3/3) | 90% | `make coverage` |
 | unit proofs: diagnosis FIFO, register crossing, fail CAM, repair chain, fuse controller (blown, commit) | 12 tasks proved, 68 s beside the tests and mutants in `.ci/run` | all proved within 5 min | `make formal` |
 | tests | 330 of 330 passed, none listed known failing | all pass | `make test` in `.ci/run` |
@@ -341,30 +343,34 @@ physical spare, which the specified analysis does not do.
 The area target is judged on the flattened Full default netlist of the layout
 flow's synthesis (area-oriented mapping, slow-corner ASAP7 RVT cells, xp drive
 strengths included) after OpenROAD's `repair_design` has buffered it for
-fanout, slew and capacitance without placement, and `make synth` times that
-same netlist. Plain `repair_design` leaves cells without a location alone, so
-its pre-placement round does the buffering, with wires that add no load. The
-table per unit comes from the `make synth` run that keeps the hierarchy, whose
-sum is 7,071 um2. The allowances are for that run.
+fanout, slew and capacitance without placement and `repair_timing -hold` has
+buffered it for hold, and `make synth` times that same netlist. Plain
+`repair_design` leaves cells without a location alone, so its pre-placement
+round does the buffering, with wires that add no load. The hold repair uses the
+layout flow's hold margin (`HOLD_SLACK_MARGIN`, 0 by default) and works on both
+corners, so the judged area carries the delay cells that the macro ports'
+minimum output delay of -150 ps needs. The table per unit comes from the
+`make synth` run that keeps the hierarchy, whose sum is 7,075 um2. The
+allowances are for that run.
 
 | part | area, um2 | allowance, um2 |
 |---|---|---|
 | 48 collars (test mux, compare, isolation, readout mask, pipeline flops) | 1,861 | 2,100 |
 | 16 SECDED encoder and decoder pairs with their INTEST multiplexers | 922 | 1,000 |
 | spines and return lines | 148 | 100 |
-| four controllers with FIFO, fetch, repair sequencer and program store | 1,281 | 1,170 |
+| four controllers with FIFO, fetch, repair sequencer and program store | 1,276 | 1,170 |
 | TAP, 1500 network, wrappers, WBR cells, INTEST registers | 339 | 320 |
-| register map, APB, scheduler | 653 | 600 |
-| three fail CAMs with spare records, three BIRA engines | 977 | 700 |
+| register map, APB, scheduler | 662 | 600 |
+| three fail CAMs with spare records, three BIRA engines | 976 | 700 |
 | repair chains | 538 | 430 |
-| fuse controller | 187 | 180 |
+| fuse controller | 189 | 180 |
 | top-level synchronizers and glue | 165 | 100 |
 
 One collar measures 54.5 um2 on S72 (plus 57.6 um2 for its SECDED pair),
 45.6 um2 on T128 and 16.3 um2 on S32. The ROM collar, which only the reduced
 builds hold, measures 29.7 um2 in the hierarchical run of the Full reduced
 build that `make synth` also makes, 11.0 um2 of it the MISR. The flattened
-netlist holds 72,077 cells, 1,168 of them BUFx2.
+netlist holds 71,907 cells, 1,188 of them BUFx2.
 
 The in-field additions are measured in the Full reduced build, whose
 hierarchical run at `INFIELD` 1 is compared with a second run of the same build
@@ -373,15 +379,15 @@ submodule of the instance included.
 
 | part | added, um2 |
 |---|---|
-| S72 collar, with its test path and SECDED pair | 15.00 |
+| S72 collar, with its test path and SECDED pair | 14.96 |
 | T128 collar | 38.13 |
 | S32 collar | 10.34 |
 | ROM collar | 0.00 |
 | spine of each SRAM cluster | 0.34 |
 | sequencer (`wm_infield_seq` with its signature and count registers) | 111.45 |
 | in-field register fields (control, period, grant wait, eligible mask) | 10.60 |
-| rest of the register map (sticky fail bits, decode, read data, interrupts, arbitration) | 10.70 |
-| whole build | 250.19 |
+| rest of the register map (sticky fail bits, decode, read data, interrupts, arbitration) | 12.52 |
+| whole build | 251.16 |
 
 The controllers take most of the remainder (53.0 um2 over four). Units without
 in-field logic move by up to 2.3 um2 either way between the two runs.
@@ -411,34 +417,38 @@ chain not with more than three memories (each `.sby` gives its reason).
 Each line gives an open point and its reason.
 
 - The area target is missed. The buffered, flattened Full default measures
-  8,249 um2 against 7,081 um2 (`make synth`, xp drive strengths used). As
-  synthesized it measures 7,121 um2, and the pre-placement round of
-  `repair_design` adds 1,128 um2. On an earlier netlist without the xp cells, a
-  trace of that round's changes found 7,192 inserted buffers, all from its gain
-  buffering and none for a slew, capacitance or fanout violation (827 um2, of
-  which 515 um2 on nets of more than ten loads), and 11,315 upsized cells,
-  nearly all driving output ports against the SDC's port load (385 um2). The
-  largest sources are per-bit selects that the specification requires (the S72
-  INTEST enable, the T128 output hold, `test_active` into the macro
-  multiplexers, the class values into the write data). Eight of the ten rows of
-  the run that keeps the hierarchy are over their allowances, and that run
-  sums to 7,071 um2 against 6,700 um2. The three largest overruns are the fail
-  CAMs and BIRA engines (977 against 700 um2), the repair chains (538 against
-  430 um2) and the controllers (1,281 against 1,170 um2). The rest of the CAM
-  row is the BIRA feed multiplexer and the per-order marks, and the controller
-  row is the program-store read multiplexer, the readout window and the
-  engine's element register. The best figure reached is 8,170 um2, on the RTL
-  before the fetch pointer and the lag counter's op index had their resets.
-  The asynchronous resets on every counter and index that sequences a state
-  machine or decides when something ends (the engine's op index, pause
-  counters and last-element flags, the lag counter's last op index, the
-  diagnosis skip, bit and hold counters, the BIRA counters and per-order marks
-  and the scheduler's batch weights) add 68.0 um2 to the buffered figure, 71.9
-  um2 to the synthesized one and 65.1 um2 to the run that keeps the hierarchy
-  (`make synth`, against version 1.1), and 40.1, 38.1 and 34.5 um2 to Lean.
-  These figures were measured before the two small fixes of the repair
-  sequencer and the engine for an abort in the cycle that picks a memory and
-  in a command-only batch (a few gates, no flop).
+  9,108 um2 against 7,081 um2 (`make synth`, xp drive strengths used). As
+  synthesized it measures 7,119 um2, the pre-placement round of
+  `repair_design` adds 1,134 um2 and the hold repair 854 um2. The hold repair
+  inserts 8,368 HB4xp67 delay cells for the minimum output delay of -150 ps on
+  the macro control and repair ports. Before it, 5,440 endpoints fail hold at
+  the fast corner and 1,558 at the slow corner. On an earlier netlist without
+  the xp cells, a trace of the changes of `repair_design` found 7,192 inserted
+  buffers, all from its gain buffering and none for a slew, capacitance or
+  fanout violation (827 um2, of which 515 um2 on nets of more than ten loads),
+  and 11,315 upsized cells, nearly all driving output ports against the SDC's
+  port load (385 um2). The largest sources are per-bit selects that the
+  specification requires (the S72 INTEST enable, the T128 output hold,
+  `test_active` into the macro multiplexers, the class values into the write
+  data). Eight of the ten rows of the run that keeps the hierarchy are over
+  their allowances, and that run sums to 7,075 um2 against 6,700 um2. The
+  three largest overruns are the fail CAMs and BIRA engines (976 against 700
+  um2), the repair chains (538 against 430 um2) and the controllers (1,276
+  against 1,170 um2). The rest of the CAM row is the BIRA feed multiplexer and
+  the per-order marks, and the controller row is the program-store read
+  multiplexer, the readout window and the engine's element register. The best
+  figure after `repair_design` alone is 8,170 um2, on the RTL before the fetch
+  pointer and the lag counter's op index had their resets. The asynchronous
+  resets on every counter and index that sequences a state machine or decides
+  when something ends (the engine's op index, pause counters and last-element
+  flags, the lag counter's last op index, the diagnosis skip, bit and hold
+  counters, the BIRA counters and per-order marks and the scheduler's batch
+  weights) add 68.0 um2 to the figure after `repair_design`, 71.9 um2 to the
+  synthesized one and 65.1 um2 to the run that keeps the hierarchy
+  (`make synth`, against version 1.1), and 40.1, 38.1 and 34.5 um2 to Lean. These
+  figures were measured before the two small fixes of the repair sequencer and
+  the engine for an abort in the cycle that picks a memory and in a
+  command-only batch (a few gates, no flop).
 - The S72 collar's INTEST enable is one flop per collar, set only under the
   collar's output hold and cleared a cycle before the hold ends, and the SDC
   declares one false path from each such flop to its own collar's `f72_rdata`,
@@ -486,11 +496,13 @@ Each line gives an open point and its reason.
   | scheduler candidate index and weight | valid bit `cand_valid_q` reset |
 
 - The timing of the default builds in `make synth` is read with ideal clocks
-  and wires that add no load, so hold is checked before clock tree synthesis
-  and the clock tree's insertion delay is not in the setup figures. Before
-  buffering, the worst paths start at the core reset synchronizer, whose
-  output is unbuffered (-18,960 ps recovery). The worst clk setup slack
-  before buffering is -16,593 ps.
+  and wires that add no load, so hold is checked and repaired before clock
+  tree synthesis and the clock tree's insertion delay is not in the setup
+  figures. The hold buffer count is therefore an estimate, and the layout
+  repairs hold again after clock tree synthesis. Before buffering, the worst
+  paths start at the core reset synchronizer, whose output is unbuffered
+  (-20,323 ps recovery). The worst clk setup slack before buffering is
+  -17,795 ps.
 - `make coverage` over the whole test list on the six simulation builds and
   the unit benches (236 simulations, all passing) meets 90% of lines
   and branches in every unit or waives each miss with its reason in
@@ -653,7 +665,7 @@ coverage figures are still to come (see the known issues).
 | in-field test at the top level: handshake orderings, period, kick, round robin, grant wait, preemption, abort, holds with the loss acknowledge, resets, arbitration against run starts and fuse programming, weight, repaired memory, results kept | passes, 32 top-level tests | `make test` (`ift_*`) |
 | in-field test laid out with `INFIELD` at 1 | not run | `make pnr-full_reduced` |
 | BIRA at least 99.5% of 2,000 random repairable maps per shape against exhaustive search | met on both sets | `make bira` |
-| area of the Full default at most 7,081 um2, per collar reported | missed, 8,249 um2 after `repair_design`; ROM collar 29.70 um2; in-field additions per collar shape reported | `make synth` |
+| area of the Full default at most 7,081 um2, per collar reported | missed, 9,108 um2 after `repair_design` and the hold repair; ROM collar 29.70 um2; in-field additions per collar shape reported | `make synth` |
 | OpenOCD access over remote_bitbang | passes | `make test` (`openocd`) |
 | ECC logic against the model's vectors, SECDED INTEST | passes | `make test` (`func_secded`, `secded_intest`) |
 | repaired memories pass a rerun | passes | `make test` (`repair_*`) |
