@@ -22,3 +22,9 @@ export PLACE_DENSITY = 0.55
 
 # The block's ports are timed with the driving cell and load of the constraints
 export DONT_BUFFER_PORTS = 1
+
+# Repair hold with a margin for the routed parasitics
+# Without it, the feed-through paths from the S32 functional enables to the macro
+# enables, which meet hold on the global route estimate, miss by up to 5 ps at the
+# fast corner after detailed route, and no repair step follows the route.
+export HOLD_SLACK_MARGIN = 20
