@@ -46,6 +46,7 @@ class State:
 
 IRQ_FAIL, IRQ_UNREPAIRABLE = 1 << 4, 1 << 5
 IRQ_FUSE_DONE, IRQ_FUSE_ERR, IRQ_ABORT = 1 << 7, 1 << 8, 1 << 9
+RUN_ERR_FUSE = 3
 
 
 def repairable(shape):
@@ -450,6 +451,12 @@ def script_text(script):
             load_reset(state, lines, step[1], step[2], step[3])
         elif kind == "refuse_in_program":
             program_fuses(state, lines, None, kind)
+        elif kind == "rsel_start":
+            # A start during the read is refused and changes nothing, the segment included
+            index, path, address = step[1], step[2], step[3]
+            lines.append("rsel_start %d %s %d %x %s" % (
+                index, path, RUN_ERR_FUSE, address,
+                " ".join("%04x" % f for f in segment_fields(state.segments[index]))))
         else:
             raise ValueError("unknown step %s" % kind)
     lines.append("done")
@@ -493,6 +500,20 @@ def repair_then_plain(selected):
 
 def setup(controllers):
     return [("reset",), ("load", 1)] + [("ctrl", c, MATS, 1) for c in controllers]
+
+
+def rsel_steps(build, index, row, paths):
+    """Spare row 0 of the memory fused on ROW, a plain run, then a start during a
+    REPAIR_SEL read over each path, each followed by a plain run. The step names the
+    row's address at column select 0, the first of the row that fast-row order writes."""
+    shape = diag.shape_of(build, index)
+    record = fuse.encode(shape, index, {0: row})
+    first = cell(shape, row, 0, 0).address
+    steps = [("preload", ones(record)), ("reset",), ("load", 1),
+             ("ctrl", cluster_of(build, index), MATS, 0), ("run", [index], 0)]
+    for path in paths:
+        steps += [("rsel_start", index, path, first), ("run", [index], 0)]
+    return steps
 
 
 def script_list():
@@ -705,6 +726,25 @@ def script_list():
         [("refuse_in_load",)] + setup((0, 1))[1:]
         + [("refuse_in_run", [2], 0), ("run", [0, 1], 1), ("refuse_in_program",),
            ("reset",), ("run", [0, 1], 0)]))
+
+    # A start in the transfer after a REPAIR_SEL write, while the segment of a memory
+    # whose spare row serves a row of the first writes is being read
+    scripts.append(Script(
+        "rsel_start_apb", "start over APB in the transfer after a REPAIR_SEL write, refused "
+        "while the read of a repaired T128 memory is in progress", "reduced",
+        {1: {1: [cell(T128, 3, 0, 21, 1), cell(T128, 3, 1, 86, 0)]}},
+        rsel_steps("reduced", 1, 3, ("apb",))))
+    scripts.append(Script(
+        "rsel_start_wsp", "start through WDR_REG over the WSP of the T128 cluster, refused while "
+        "a REPAIR_SEL read of the repaired T128 memory is in progress", "reduced",
+        {1: {1: [cell(T128, 3, 0, 21, 1), cell(T128, 3, 1, 86, 0)]}},
+        rsel_steps("reduced", 1, 3, ("wsp",))))
+    rsel_s72 = diag.shape_of("default", 0)
+    scripts.append(Script(
+        "rsel_start_default", "start over APB and through WDR_REG over the WSP of cluster 0, "
+        "each refused while a REPAIR_SEL read of a repaired S72 memory is in progress",
+        "default", {1: {0: [cell(rsel_s72, 2, 0, 17, 1), cell(rsel_s72, 2, 3, 60, 0)]}},
+        rsel_steps("default", 0, 2, ("apb", "wsp"))))
 
     # Functional traffic beside a programming and beside a repair phase
     t128_row = rp.row_addresses(T128, 60, 0) | rp.row_addresses(T128, 60, 1)

@@ -865,6 +865,168 @@ task automatic refuse_in_program();
   wait_fuse_idle(200000);
 endtask
 
+// Start during a REPAIR_SEL read, over APB or WDR_REG
+// Samples are taken at the falling clk edge, so they show what the next rising edge
+// performs: the macro enables of every memory and the START's APB transfer.
+localparam integer RSEL_QUIET = 256;
+localparam integer RSEL_POLL_LIMIT = 400;
+bit rsel_watch = 1'b0;
+integer rsel_memory;
+integer rsel_cluster;
+integer rsel_ops;
+integer rsel_apb_starts;
+bit rsel_isolated;
+longint rsel_update_cycle;
+
+always @(negedge clk)
+  if (rsel_watch) begin
+    if (|macro_active) rsel_ops = rsel_ops + 1;
+    if (psel && penable && pready === 1'b1 && pwrite && paddr == {REG_RUN_CTRL, 2'b00}) begin
+      rsel_apb_starts = rsel_apb_starts + 1;
+      rsel_isolated = test_active[rsel_memory];
+    end
+  end
+
+always @(posedge tck)
+  if (rsel_watch && rsel_update_cycle < 0 && wsp_updatewr[rsel_cluster] === 1'b1) rsel_update_cycle = cycle;
+
+task automatic rsel_wait_go(input integer g, input longint written);
+  logic [31:0] go;
+  bit error;
+  go = 32'd1 << RSEL_GO_BIT;
+  while (go[RSEL_GO_BIT] && cycle - written < 1000) apb_read({REG_REPAIR_SEL, 2'b00}, go, error);
+  if (go[RSEL_GO_BIT]) fail($sformatf("REPAIR_SEL.GO of memory %0d still set after 1000 cycles", g));
+  else note($sformatf("GO read 0 %0d cycles after the REPAIR_SEL write", cycle - written));
+endtask
+
+task automatic rsel_start(input integer g, input string path, input [RUN_ERR_W-1:0] reason,
+                          input integer address, input logic [SPARE_FIELDS*16-1:0] expected);
+  logic [31:0] status_before;
+  logic [31:0] results_before[0:7];
+  logic [31:0] data;
+  logic [31:0] poll;
+  logic [31:0] go;
+  logic [31:0] select;
+  logic [SPARE_FIELDS*16-1:0] fields;
+  logic [MAX_DW-1:0] word;
+  logic [MAX_DW-1:0] seen;
+  logic [MAX_DW-1:0] width_mask;
+  bit sec;
+  bit ded;
+  bit error;
+  bit poll_error;
+  bit refused;
+  longint written;
+  integer shifts;
+  integer c;
+  c = mem_cluster(g);
+  select = (32'd1 << RSEL_GO_BIT) | g;
+
+  // Memory alone, plain run, and the state the refused start must leave
+  for (int n = 0; n < NC; n = n + 1) set_repair_bit(n, 1'b0);
+  bist_select(64'd1 << g);
+  bist_read(REG_RUN_ERR, data);
+  check_eq("RUN_ERR before the REPAIR_SEL read", data[RUN_ERR_W-1:0], RUN_ERR_NONE);
+  bist_read(REG_STATUS, status_before);
+  for (int n = 0; n < 8; n = n + 1) bist_read(REG_RESULT0 + n, results_before[n]);
+  if (path == "wsp") wsp_regacc_select(c);
+
+  // Complement the spare row's word that a run writes first. The last run left the
+  // background there, which a write lost to the rotating segment would not disturb.
+  width_mask = (MAX_DW'(1) << (mem_shape(g) == SHAPE_S72 ? S72_FDW : T128_DW)) - 1;
+  func_read(g, address, word, sec, ded);
+  func_write(g, address, ~word & width_mask);
+  func_read(g, address, seen, sec, ded);
+  check_eq($sformatf("memory %0d word 0x%0h after its complement was written", g, address), seen, ~word & width_mask);
+  clk_wait(2);
+
+  rsel_memory = g;
+  rsel_cluster = c;
+  rsel_ops = 0;
+  rsel_apb_starts = 0;
+  rsel_isolated = 1'b0;
+  rsel_update_cycle = -1;
+  rsel_watch = 1'b1;
+  if (path == "apb") begin
+    // REPAIR_SEL, then the start in the very next transfer
+    note($sformatf("REPAIR_SEL read of memory %0d, then a start over APB", g));
+    apb_write({REG_REPAIR_SEL, 2'b00}, select, error);
+    written = cycle;
+    if (error) fail($sformatf("REPAIR_SEL write for memory %0d refused", g));
+    apb_write({REG_RUN_CTRL, 2'b00}, 32'd1 << RUN_CTRL_START_BIT, refused);
+    apb_read({REG_REPAIR_SEL, 2'b00}, go, poll_error);
+    note($sformatf("start transfer %0d cycles after the REPAIR_SEL write: PSLVERR %0d, test_active %0d, GO %0d after it",
+                   cycle - written, refused, rsel_isolated, go[RSEL_GO_BIT]));
+    check_eq("APB transfers of RUN_CTRL seen by the watch", rsel_apb_starts, 1);
+    if (!go[RSEL_GO_BIT]) fail("REPAIR_SEL.GO read 0 right after the start, so the start missed the read");
+    rsel_wait_go(g, written);
+  end else begin
+    // The REPAIR_SEL write goes in during the last shift of the start's scan, before its Update edge.
+    // The first RUN_ERR read that shows the refusal comes after the start landed, so a GO
+    // read of 1 after it proves that the read was still in progress.
+    note($sformatf("REPAIR_SEL read of memory %0d over APB, then a start through the WSP of cluster %0d", g, c));
+    fork
+      wdr_access(PATH_WSP, c, 1'b1, REG_RUN_CTRL, 32'd1 << RUN_CTRL_START_BIT, data, refused);
+      begin
+        shifts = 0;
+        while (shifts < WDR_REG_W) begin
+          @(posedge tck);
+          if (wsp_shiftwr[rsel_cluster] === 1'b1) shifts = shifts + 1;
+        end
+        apb_write({REG_REPAIR_SEL, 2'b00}, select, error);
+        written = cycle;
+        if (error) fail($sformatf("REPAIR_SEL write for memory %0d refused", g));
+        poll = '0;
+        while (poll[RUN_ERR_W-1:0] != reason && cycle - written < RSEL_POLL_LIMIT)
+          apb_read({REG_RUN_ERR, 2'b00}, poll, poll_error);
+        apb_read({REG_REPAIR_SEL, 2'b00}, go, poll_error);
+        if (poll[RUN_ERR_W-1:0] != reason)
+          fail($sformatf("RUN_ERR never read %0d within %0d cycles of the REPAIR_SEL write, so the start's landing is unknown",
+                         reason, RSEL_POLL_LIMIT));
+        else begin
+          note($sformatf("RUN_ERR read %0d and then GO %0d, %0d cycles after the REPAIR_SEL write", reason,
+                         go[RSEL_GO_BIT], cycle - written));
+          if (!go[RSEL_GO_BIT]) fail("REPAIR_SEL.GO read 0 after the refusal showed, so the start missed the read");
+        end
+        rsel_wait_go(g, written);
+      end
+    join
+    if (rsel_update_cycle < written) fail("start's Update edge not after the REPAIR_SEL write");
+    else note($sformatf("start's Update edge %0d cycles after the REPAIR_SEL write, ERROR %0d", rsel_update_cycle - written,
+                        refused));
+  end
+  check_eq($sformatf("%s of the start during the read", path == "apb" ? "PSLVERR" : "ERROR"), refused, 1'b1);
+
+  // Keep watching for an op after the read
+  clk_wait(RSEL_QUIET);
+  rsel_watch = 1'b0;
+  check_eq($sformatf("cycles with a macro op from the REPAIR_SEL write to %0d cycles after GO read 0", RSEL_QUIET),
+           rsel_ops, 0);
+
+  // Nothing but RUN_ERR changed
+  bist_read(REG_RUN_ERR, data);
+  check_eq("RUN_ERR of the start during the read", data[RUN_ERR_W-1:0], reason);
+  bist_read(REG_STATUS, data);
+  check_eq("STATUS after the refused start", data, status_before);
+  for (int n = 0; n < 8; n = n + 1) begin
+    bist_read(REG_RESULT0 + n, data);
+    check_eq($sformatf("RESULT%0d after the refused start", n), data, results_before[n]);
+  end
+  bist_read(REG_REPAIR_DATA0, data);
+  fields[31:0] = data;
+  bist_read(REG_REPAIR_DATA1, data);
+  fields[63:32] = data;
+  check_eq($sformatf("REPAIR_DATA of memory %0d", g), fields, expected);
+  check_eq($sformatf("repair ports of memory %0d", g), in_service(port_fields(g)), in_service(expected));
+
+  // Let a start that went through end, and show what it did
+  if (!refused) begin
+    script_wait_idle();
+    bist_read(REG_RESULT0 + g / 8, data);
+    note($sformatf("the accepted start ended memory %0d with result %0d", g, result_of(data, g)));
+  end
+endtask
+
 // Repair ports of the watched memories stay as they were until traffic_stop
 bit traffic_stop;
 
@@ -1644,6 +1806,10 @@ task automatic script_step(input string line);
     "refuse_in_program": begin
       note("requests refused during programming");
       refuse_in_program();
+    end
+    "rsel_start": begin
+      for (int s = 0; s < SPARE_FIELDS; s = s + 1) target[16*s+:16] = tokens[5+s].atohex();
+      rsel_start(tokens[1].atoi(), tokens[2], tokens[3].atoi(), tokens[4].atohex(), target);
     end
     "program_traffic": begin
       memories = {};
