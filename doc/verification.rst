@@ -794,7 +794,7 @@ Scenario and script files are in ``dv/tests/cases``.
        and the drain on a faulty and a good ROM (`Holds at the end of a ROM
        run`_)
 
-.. list-table:: Repair and fuses (scripts ``rep_*.txt`` and ``fuse_*.txt``)
+.. list-table:: Repair and fuses (scripts ``rep_*.txt``, ``fuse_*.txt`` and ``rsel_*.txt``)
    :header-rows: 1
    :widths: 30 70
 
@@ -856,6 +856,17 @@ Scenario and script files are in ``dv/tests/cases``.
    * - ``fuse_prog_refused``
      - a start, FUSE_CTRL and REPAIR_SEL refused during the power-on load, a
        run and a programming
+   * - ``repair_sel_start``
+     - a start over APB in the transfer after a REPAIR_SEL write, refused with
+       RUN_ERR 3 while the read of a T128 memory whose fused spare row serves
+       a row of the first writes is in progress (`Starts during a REPAIR_SEL
+       read`_)
+   * - ``repair_sel_start_wsp``
+     - the same start through WDR_REG of the T128 cluster's WSP, refused with
+       ERROR and RUN_ERR 3
+   * - ``repair_sel_start_default``
+     - the same start over APB and through the WSP of cluster 0 on S72
+       memory 0 of the default build
    * - ``fuse_func_traffic``, ``fuse_pending_only``, ``fuse_hold_chain``
      - programming beside functional traffic, touching only the memories with
        pending spares, and a hold that ends in its chain access (default
@@ -942,7 +953,7 @@ Repair and fuse scripts
 =======================
 
 The repair and fuse tests run scripts that ``dv/model/repair_cases.py`` writes
-into ``dv/tests/cases`` (``rep_*.txt`` and ``fuse_*.txt``, format in
+into ``dv/tests/cases`` (``rep_*.txt``, ``fuse_*.txt`` and ``rsel_*.txt``, format in
 ``dv/model/formats.rst``). The model simulates every sub-run of both passes and
 the verify rerun on its own memory, with the faults of the main array and the
 spares, so the fail map, the spare records, the CAM contents, the chosen spares,
@@ -1043,6 +1054,34 @@ fail skips the spare pass.
 The ``repair_tap`` and ``repair_wsp`` tests run ``rep_single.txt`` with every
 register access, the REPAIR_READY polls included, through WDR_REG of the TAP or
 of one WSP.
+
+Starts during a REPAIR_SEL read
+-------------------------------
+
+The ``rsel_start`` scripts load one committed record that puts spare row 0 of
+the memory in service on a physical row that the third write of fast-row MATS+
+reaches, and the main row under it has two stuck cells. A first plain run must
+end PASS, which shows that the power-on load applied the record. That run
+leaves the background in the spare row, so the test writes the complement of
+that word through the functional port. The script then writes REPAIR_SEL with
+GO for the memory and starts a run of that memory alone while the read is in
+progress. A start that got through would send its first writes to the main row
+while the segment rotates, and the memory would end FAIL on the old word.
+
+Over APB the start is the transfer right after the REPAIR_SEL write, and a
+REPAIR_SEL read right after the start must still show GO at 1, or the start
+missed the read and the test fails. Through the WSP the REPAIR_SEL write is
+issued over APB during the last shift of the start's scan, so it is performed
+before the start's Update edge, which the test checks. APB reads of RUN_ERR
+then follow until one shows 3, and the REPAIR_SEL read after it must show GO
+at 1. The test fails when RUN_ERR never shows 3 within 400 cycles, because the
+landing is then unknown.
+
+The start must answer with PSLVERR or ERROR and leave RUN_ERR at 3. No macro
+may carry an op from the REPAIR_SEL write until 256 cycles after GO reads 0,
+STATUS and every RESULT register must be unchanged, and REPAIR_DATA and the
+repair ports must show the model's segment. A later plain run must be accepted
+and end PASS.
 
 ROM test
 ========
