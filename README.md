@@ -252,9 +252,10 @@ The test, mutant, CI and synthesis figures were measured on this RTL, and so
 were the gate-level figures. The area of the
 counter resets was measured apart, on the RTL before the in-field test. The coverage
 figures belong to the version 1.1 RTL. The layout rows with the xp cells
-describe the reduced builds with the ROM cluster and without the in-field test,
-and those without them the reduced builds of three clusters, before the ROM
-cluster was added (see the known issues for the RTL of each).
+describe this RTL and constraints, the Full reduced build with the in-field
+test, and those without them the reduced builds of three clusters, before the
+ROM cluster was added and before the macro ports took their full budget (see
+the known issues).
 
 | figure | result | target | measured by |
 |---|---|---|---|
@@ -295,14 +296,14 @@ cluster was added (see the known issues for the RTL of each).
 | the same for the Lean default | 0 ps, +5,622 ps, +286 ps; +50.2 / +2.2 ps, +66.6 / +30.1 ps; +1,855 ps; +281 / +139 ps; total negative slack 0 | 0 | `make synth` |
 | worst clk hold slack of the synthesized netlist, before buffering, slow / fast corner: Full, Lean | -33.1 / -94.5 ps (1,558 / 5,440 endpoints), -32.3 / -93.8 ps (568 / 4,464 endpoints) | none | `make synth` |
 | ports with a minimum and a maximum delay, Full / Lean | 17,360 of 17,360 (the one-bit `ift_req` and `ift_gnt` included), 16,241 of 16,241 | all | `make synth` |
-| Full reduced layout (one memory per shape, four clusters with the ROM), routed: cells, standard-cell area, utilization | 28,218 cells, 3,165 um2, 46.9% (373 hold buffers, 38.1 um2) | none | `make pnr-full_reduced` |
-| the same layout: router DRC violations, unrouted nets, antenna violations, data ports with a minimum and a maximum delay | 0, 0, 0, 1,339 of 1,339 | 0, 0, 0, all | `make pnr-full_reduced` |
-| the same layout on extracted parasitics with propagated clocks, worst setup / hold slack at the slow corner: clk 2.22 ns, tck 20 ns, paths under a maximum-delay exception, recovery / removal | 0 ps (a program-store latch borrowing) / +19.5 ps, +5,605 / +66.5 ps, +158 ps, +1,208 / +280 ps; total negative slack 0 in every group | 0 | `make pnr-full_reduced` |
-| the same at the fast corner | 0 ps (the same latch) / +7.9 ps, +5,809 / +28.8 ps, +781 ps, +1,698 / +137 ps; total negative slack 0 | 0 | `make pnr-full_reduced` |
-| Lean reduced layout (one memory per shape, four clusters with the ROM), routed: cells, standard-cell area, utilization | 17,787 cells, 2,050 um2, 47.1% (98 hold buffers, 10.0 um2) | none | `make pnr-lean_reduced` |
+| Full reduced layout (one memory per shape, four clusters with the ROM, `INFIELD` at 1), routed: cells, standard-cell area, utilization | 31,876 cells, 3,638 um2, 48.7% (946 hold buffers, 96.5 um2) | none | `make pnr-full_reduced` |
+| the same layout: router DRC violations, unrouted nets, antenna violations, data ports with a minimum and a maximum delay | 0, 0, 0, 1,347 of 1,347 | 0, 0, 0, all | `make pnr-full_reduced` |
+| the same layout on extracted parasitics with propagated clocks, worst setup / hold slack at the slow corner: clk 2.22 ns, tck 20 ns, paths under a maximum-delay exception, recovery / removal | 0 ps (a program-store latch borrowing) / +41.9 ps, +5,541 / +65.2 ps, +209 ps, +1,286 / +174 ps; total negative slack 0 in every group | 0 | `make pnr-full_reduced` |
+| the same at the fast corner | 0 ps (the same latch) / +18.2 ps, +5,780 / +29.4 ps, +803 ps, +1,733 / +86 ps; total negative slack 0 | 0 | `make pnr-full_reduced` |
+| Lean reduced layout (one memory per shape, four clusters with the ROM), routed: cells, standard-cell area, utilization | 18,571 cells, 2,129 um2, 48.2% (444 hold buffers, 45.3 um2) | none | `make pnr-lean_reduced` |
 | the same layout: router DRC violations, unrouted nets, antenna violations, data ports with a minimum and a maximum delay | 0, 0, 0, 1,137 of 1,137 | 0, 0, 0, all | `make pnr-lean_reduced` |
-| the same layout, worst setup / hold slack at the slow corner: clk, tck, maximum-delay paths, recovery / removal | 0 ps (the same latch) / +20.4 ps, +5,611 / +62.7 ps, +124 ps, +1,505 / +100 ps; total negative slack 0 | 0 | `make pnr-lean_reduced` |
-| the same at the fast corner | 0 ps / +12.9 ps, +5,812 / +28.2 ps, +769 ps, +1,869 / +42 ps; total negative slack 0 | 0 | `make pnr-lean_reduced` |
+| the same layout, worst setup / hold slack at the slow corner: clk, tck, maximum-delay paths, recovery / removal | 0 ps (the same latch) / +34.7 ps, +5,578 / +64.0 ps, +205 ps, +1,536 / +77 ps; total negative slack 0 | 0 | `make pnr-lean_reduced` |
+| the same at the fast corner | 0 ps / +16.8 ps, +5,797 / +28.4 ps, +804 ps, +1,879 / +32 ps; total negative slack 0 | 0 | `make pnr-lean_reduced` |
 | Full reduced layout with the xp drive strengths left out (three clusters, before the ROM), routed: cells, standard-cell area, utilization | 25,707 cells, 3,185 um2, 45.3% (848 hold buffers, 62 um2) | none | `make pnr-full_reduced PNR_XP_CELLS=0` |
 | the same layout: router DRC violations, unrouted nets, antenna violations, data ports with a minimum and a maximum delay | 0, 0, 0, 1,241 of 1,241 | 0, 0, 0, all | `make pnr-full_reduced PNR_XP_CELLS=0` |
 | the same layout on extracted parasitics with propagated clocks, worst setup / hold slack at the slow corner: clk 2.22 ns, tck 20 ns, paths under a maximum-delay exception, recovery / removal | 0 ps (a program-store latch borrowing) / +31.7 ps, +5,609 / +66.4 ps, +317 ps, +1,480 / +161 ps; total negative slack 0 in every group | 0 | `make pnr-full_reduced PNR_XP_CELLS=0` |
@@ -314,8 +315,8 @@ cluster was added (see the known issues for the RTL of each).
 | gate-level simulation of the layout flow's netlists from X in Icarus: Full (71,907 cells, the one-bit in-field ports included) and Lean (54,109 cells) | both pass, 0 errors, 0 X reports, no unknown control output after reset, Full in 114 s and Lean in 107 s | pass | `make gls` |
 | line and branch coverage per unit over the whole list, Full and Lean builds merged, on the version 1.1 RTL and test list | every unit at 90% or with each miss waived, lowest `wm_repair_seq` 93.1% / 93.7%, the ROM collar 25 of 25 lines and 14 of 14 branches; every covergroup bin hit (run x shape x order x background 180/180, repair outcome x shape 12/12, CAM overflow by op 6/6, fuse errors 4/4, reset x programming phase 18/18, reset x load phase 15/15, ROM runs 7/7, ROM refusals 5/5, ROM collar events 6/6, resets in a ROM run 3/3) | 90% | `make coverage` |
 | unit proofs: diagnosis FIFO, register crossing, fail CAM, repair chain, fuse controller (blown, commit) | 12 tasks proved, 68 s beside the tests and mutants in `.ci/run` | all proved within 5 min | `make formal` |
-| tests | 330 of 330 passed, none listed known failing | all pass | `make test` in `.ci/run` |
-| CI from a clean clone with an empty HOME, eight cores, alone / beside a `make synth` | 22 min 57 s (1,377 s; lint 69 s, elab 69 s and formal 68 s beside the tests and mutants), 10,827 s of CPU for the tests and mutants / 30 min 32 s (1,832 s, on the RTL before the in-field test, with other simulations on the machine too) | under 30 min | `.ci/run` |
+| tests | 337 of 337 passed, none listed known failing | all pass | `make test` in `.ci/run` |
+| CI from a clean clone with an empty HOME, eight cores, beside a `make pnr-lean_reduced` with seven threads / earlier alone | 27 min 2 s (1,622 s; lint 78 s, elab 75 s and formal 87 s beside the tests and mutants), 10,652 s of CPU for the tests and mutants / 22 min 57 s (1,377 s, 330 tests, on the RTL before the start refusal during a REPAIR_SEL read) | under 30 min | `.ci/run` |
 | mutants, deliberate one-line test bugs applied to copies | 37 killed, 3 proved equivalent (m011, m023, m031), of 40 (20 control, 20 datapath; m037 to m046 from the ROM work) | all killed, at most two waived | `make mutants` in `.ci/run` |
 
 Test time is counted from the first cycle a macro port of the cluster carries a
@@ -464,17 +465,31 @@ Each line gives an open point and its reason.
 - `make pnr` lays out the reduced builds only, as the requirements allow for
   blocks past 40,000 cells, because a die sized for the 17,358 pins of the
   Full default places the collars far from their memories' pins. Both reduced
-  layouts with the ROM cluster ran on the RTL before the end-of-run decision
-  for programs that end in pauses and the resets of the engine's op index,
-  pause counters and last-element flags, the
-  Full one in 58 min and the Lean one in 40 min with six OpenROAD threads. The
-  first Lean layout ended with one metal spacing violation on M5 between `clk`
+  layouts ran on this RTL and constraints, the Full one in 46 min and the Lean
+  one in 55 min (beside `.ci/run`) with seven OpenROAD threads. The first
+  Full layout of this RTL, repairing hold without a margin, ended routed and
+  clean but with three hold misses at the fast corner, worst -4.7 ps, on the
+  S32 feed-through paths from `f32_me` and `f32_we` to the macro ports, whose
+  minimum output delay is now -150 ps. They met hold on the global route
+  estimate, and no repair step follows detailed route. The layouts therefore
+  repair hold with a 20 ps margin (`HOLD_SLACK_MARGIN` in
+  `syn/pnr/reduced.mk`), which the second Full layout passed with. The
+  first Lean layout with the ROM cluster ended with one metal spacing violation on M5 between `clk`
   and `m128_din[28]`, whose pins the pin placer had put one track apart, inside
   the non-default spacing rule that clock tree synthesis gives the clock's root
   net. The Lean layout therefore places its pins two tracks apart, and passed
   with that. The Full layout keeps one track and passed with it, which depends
   on where its pins land. The layouts without the xp cells ran on reduced
-  builds of three clusters, before the ROM cluster was added.
+  builds of three clusters, before the ROM cluster was added, with the
+  earlier macro port delays (read data 220 / 100 ps, controls -50 ps
+  minimum).
+- The macro port delays take the fakeram7 clock-to-output of 218 ps and its
+  setup and hold of 50 ps, each widened by 100 ps for wiring and clock skew,
+  so the macro controls and repair ports must hold 150 ps after the edge.
+  Wiring delay helps hold, so only the skew part of the margin is needed
+  there, but no skew at the macros is specified, so the full 100 ps is
+  applied. It costs the Full default 854 um2 of hold buffers in `make synth`
+  and the Full reduced layout 946 hold buffers (96.5 um2, 373 before).
 - The xp drive strengths are used in synthesis, layout and the gate-level
   run, against the platform's list of cells not to use, which excludes them to
   ease congestion and pin access. Both reduced layouts with them are routed
@@ -596,14 +611,14 @@ Each line gives an open point and its reason.
   model result. That the draws are the first such ones from the seed is checked
   only by `python3 dv/model/repair_cases.py --search` (about four minutes on
   four cores), which CI does not run.
-- `.ci/run` from a clean clone with an empty HOME took 1,377 s (22 min 57 s)
-  alone on eight cores, with 330 tests, and 1,832 s (30 min 32 s) beside a
-  `make synth` on the same machine with other simulation builds and tests
-  running too (load between 6 and 20), on the RTL of the counter resets before
-  the two repair-abort fixes and the in-field test (293 tests). The tests and
-  mutants of the run alone used 10,827 s of CPU, because a fresh clone compiles
-  every simulation model cold and three mutants rebuild one whole, so on a
-  machine with two cores CI would take about an hour and a half.
+- `.ci/run` from a clean clone with an empty HOME took 1,622 s (27 min 2 s)
+  on eight cores with 337 tests, beside the Lean reduced layout, and earlier
+  1,377 s (22 min 57 s) alone with 330 tests, and 1,832 s (30 min 32 s) beside
+  a `make synth` with other simulations running too, on the RTL before the
+  in-field test (293 tests). The tests and mutants used 10,652 s of CPU,
+  because a fresh clone compiles every simulation model cold and three mutants
+  rebuild one whole, so on a machine with two cores CI would take about an
+  hour and a half.
 - The testbench processes compiled at -O0 slow the tests down, because every
   wait resumes the coroutine through unoptimized library code. Run alone on a
   machine at a load of about 15, `repair_dr13` went from 37 s to 64 s of
@@ -615,13 +630,7 @@ Each line gives an open point and its reason.
   under reset, with the mutated register left free. A module without a clock
   is proved inside the nearest module around it that has one, and an analysis
   order inside `wm_bira`, which bounds its spare counts (m023).
-- The in-field test has not been laid out. `make pnr-full_reduced` with
-  `INFIELD` at 1 was not run, so the Full reduced layout figures above are those
-  of the build without it, and the in-field paths (the complement write from
-  `m_dout` to `m_din` through the test multiplexer, the 128-bit parity of the
-  T128 collar, the TMC- element words into the engine's fetch latch) are timed
-  only by the hierarchical synthesis, not by static timing on a layout. The
-  default builds leave `INFIELD` at 0, and their `make synth` area moved by
+- The default builds leave `INFIELD` at 0, and their `make synth` area moved by
   under 2 um2 against the same RTL without the in-field work, which is within
   synthesis noise (hierarchical and flattened runs compared once).
 - No mutant rows have been drawn for the in-field lines yet, `make coverage`
@@ -656,8 +665,8 @@ specification and the test plan describe this RTL. Every feature of version 1.0
 is tested at the top level, and so are ROM BIST in the reduced builds of both
 variants and the in-field test in the Full reduced build. One target is missed
 and listed with its causes under the known issues: the area of the Full
-default. The in-field test has not yet been laid out, and its mutant rows and
-coverage figures are still to come (see the known issues).
+default. The in-field test is laid out in the Full reduced build, and its
+mutant rows and coverage figures are still to come (see the known issues).
 
 | requirement target | status | measured by |
 |---|---|---|
@@ -668,7 +677,7 @@ coverage figures are still to come (see the known issues).
 | in-field detection of at least 99% of the classes TMC- covers, every SRAM shape, misses and aliasing printed | met, 100% on every shape, 0 aliasing | `make detect` |
 | in-field test time `14W + 8*11` on every SRAM shape and `2W + 8*3` on the ROM, preemption within `4W + 32` and 32 cycles, original contents after every end but a hold or a reset | met | `make test` (`ift_pass`, `ift_preempt_*`, `ift_cases_*`) |
 | in-field test at the top level: handshake orderings, period, kick, round robin, grant wait, preemption, abort, holds with the loss acknowledge, resets, arbitration against run starts and fuse programming, weight, repaired memory, results kept | passes, 32 top-level tests | `make test` (`ift_*`) |
-| in-field test laid out with `INFIELD` at 1 | not run | `make pnr-full_reduced` |
+| in-field test laid out with `INFIELD` at 1 | met, routed with 0 DRC and 0 antenna violations, setup and hold met at both corners | `make pnr-full_reduced` |
 | BIRA at least 99.5% of 2,000 random repairable maps per shape against exhaustive search | met on both sets | `make bira` |
 | area of the Full default at most 7,081 um2, per collar reported | missed, 9,108 um2 after `repair_design` and the hold repair; ROM collar 29.70 um2; in-field additions per collar shape reported | `make synth` |
 | OpenOCD access over remote_bitbang | passes | `make test` (`openocd`) |
@@ -679,8 +688,8 @@ coverage figures are still to come (see the known issues).
 | unit proofs of the CAM, chain, fuse controller, crossing and FIFO | proved | `make formal` |
 | 30 mutants, half in control logic, each killed or proved equivalent | 40 rows, 37 killed, 3 proved equivalent | `make mutants` |
 | 90% of lines and branches per unit, every exclusion with a reason, the test plan's cover points | met on the version 1.1 RTL: every unit at 90% or each miss waived, the ROM collar and the ROM lines of the engine, lag counter and program store at 100%, every bin hit; not run since the counter resets and the in-field units were added | `make coverage` |
-| CI within half an hour | met alone, 22 min 57 s on eight cores (330 tests against 158 in version 1.0); 30 min 32 s beside a `make synth` and other simulations, on the RTL before the in-field test | `.ci/run` |
-| `make pnr` on both variants, routed, clean, timing met at both corners | met on both reduced builds with the ROM cluster (routed, 0 DRC, 0 antenna, setup and hold met at both corners, the Lean one at its second attempt), and without the xp cells on the earlier three-cluster builds | `make pnr-full_reduced`, `make pnr-lean_reduced` |
+| CI within half an hour | met, 27 min 2 s on eight cores with 337 tests beside a layout (158 tests in version 1.0); 22 min 57 s alone with 330 tests on the RTL before the REPAIR_SEL start refusal | `.ci/run` |
+| `make pnr` on both variants, routed, clean, timing met at both corners | met on both reduced builds of this RTL with the ROM cluster, the Full one with the in-field test (routed, 0 DRC, 0 antenna, setup and hold met at both corners, the Full one at its second attempt with the 20 ps hold margin), and without the xp cells on the earlier three-cluster builds | `make pnr-full_reduced`, `make pnr-lean_reduced` |
 
 ## Layout
 
