@@ -1871,9 +1871,8 @@ line and every branch that starts on it. ``make coverage`` resolves the
 waivers this way before it applies them. ``make lint`` runs the same
 resolution without coverage data (``scripts/coverage.py check-waivers``), so
 every CI run fails when an RTL change leaves a waiver pointing at no line or
-at several. That check also confirms that every waived unit exists and that
-the covergroup, point and bin of every bin waiver are declared in the
-testbench. The report lists every missed line and branch in
+at several. That check also confirms that every waived unit exists. A bin
+waiver is checked against the coverage data by ``make coverage``. The report lists every missed line and branch in
 ``build/cov/uncovered.txt`` and notes waivers whose point is now covered.
 
 Functional coverage sits in ``dv/tb/wm_cover.sv``, compiled only with

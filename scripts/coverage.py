@@ -16,7 +16,6 @@ BRANCH_COMMENTS = ("if", "else", "elsif", "case")
 WAIVER_KINDS = ("line", "bin", "unit")
 QUOTED = r'"((?:[^"\\]|\\.)*)"'
 LINE_WAIVER = re.compile(rf"^line\s+(\S+)\s+{QUOTED}(?:\s+in\s+{QUOTED})?\s+(\S.*)$")
-COVERGROUP_SOURCES = "dv/tb/*.sv"
 TIMEOUT_FACTOR = 2
 # ROM work, reported on its own: the R32 collar whole, and in the cluster, the core and the
 # controller the generate blocks of R32 and ROM and every line that names a ROM signal or
@@ -177,35 +176,10 @@ def find_line(path, text, anchor):
     return hits[0]
 
 
-def covergroup_names(paths):
-    """Points and bins declared in each covergroup of the testbench sources."""
-    groups = {}
-    for path in paths:
-        group = None
-        with open(path) as handle:
-            for raw in handle:
-                code = raw.split("//", 1)[0]
-                opened = re.match(r"\s*covergroup\s+(\w+)", code)
-                if opened:
-                    group = groups.setdefault(opened.group(1), {"points": set(), "bins": set()})
-                    continue
-                if group is None:
-                    continue
-                if re.match(r"\s*endgroup\b", code):
-                    group = None
-                    continue
-                point = re.match(r"\s*(\w+)\s*:\s*(coverpoint|cross)\b", code)
-                if point:
-                    group["points"].add(point.group(1))
-                group["bins"].update(re.findall(r"\bbins\s+(\w+)", code))
-    return groups
-
-
 def resolve_waivers(waivers):
     """Waivers by kind and point, and a problem for each that names no single point or repeats one."""
     resolved = {kind: {} for kind in WAIVER_KINDS}
     problems = []
-    groups = None
     for waiver in waivers:
         kind = waiver["kind"]
         try:
@@ -220,20 +194,6 @@ def resolve_waivers(waivers):
                     raise ReportError(f"{key}: no such RTL unit")
             else:
                 key = waiver["key"]
-                if groups is None:
-                    sources = sorted(glob.glob(COVERGROUP_SOURCES))
-                    if not sources:
-                        raise ReportError(f"{COVERGROUP_SOURCES}: no testbench sources")
-                    groups = covergroup_names(sources)
-                parts = key.split(".")
-                if len(parts) < 3:
-                    raise ReportError(f"bin {key}: expected GROUP.POINT.BIN")
-                group, point, name = parts[-3:]
-                declared = groups.get(group)
-                wanted = [re.sub(r"\[\d+\]$", "", part) for part in name.split("_x_")]
-                if (declared is None or point not in declared["points"]
-                        or any(part not in declared["bins"] for part in wanted)):
-                    raise ReportError(f"bin {key}: no such covergroup, point or bin in {COVERGROUP_SOURCES}")
         except (ReportError, OSError, UnicodeDecodeError) as error:
             problems.append(f"{waiver['number']}: {kind} waiver names no single point: {error}")
             continue

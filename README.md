@@ -227,7 +227,7 @@ The unit benches do not use `tb_top` and build in 3 s to 128 s of CPU.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds of both variants, Verible format check, and a check that every coverage waiver names exactly one line, unit or bin of the sources |
+| `make lint` | Verilator `-Wall` and slang on both builds of both variants, Verible format check, and a check that every coverage line waiver names exactly one line and every unit waiver an existing unit |
 | `make test` | every line of `dv/tests/list.txt`, longest first, closing with passed and failed counts |
 | `make elab` | Yosys reads both builds of both variants and fails on a latch, loop, undriven or multiply driven net |
 | `make test-mutants` | `make test` and `make mutants` in one set of job slots, as CI runs them |
